@@ -1,0 +1,149 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_tests.py : runs the test list under the simulators
+# ============================================================================
+"""Run every test of dv/tests.list under the simulator and Verilator.
+
+The simulator command comes from the make include in tools/ through the
+environment, so this file stays free of tool names.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+PASS_RE = re.compile(r"^\s*PASS\b")
+FAIL_RE = re.compile(r"^\s*(FAIL|FATAL)\b|\$fatal|Assertion failed|%Error", re.M)
+
+
+def parse_list(path):
+    tests = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split()
+            if len(words) < 4:
+                sys.exit(f"{path}:{number}: expected name, runs, file list, top")
+            name, runs, filelist, top = words[:4]
+            rest = words[4:]
+            known = "known" in rest
+            plusargs = [w for w in rest if w.startswith("+")]
+            params = [w for w in rest if w.startswith("-G")]
+            tests.append(dict(name=name, runs=runs.split(","), filelist=filelist,
+                              top=top, plusargs=plusargs, params=params, known=known))
+    return tests
+
+
+def judge(rc, output):
+    """A run passes only with exit code 0, a PASS line and no failure text."""
+    passed = rc == 0 and any(PASS_RE.match(l) for l in output.splitlines())
+    if FAIL_RE.search(output):
+        passed = False
+    return passed
+
+
+def run(cmd, log, timeout):
+    start = time.time()
+    try:
+        proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              text=True, timeout=timeout, errors="replace")
+        rc, out = proc.returncode, proc.stdout
+    except subprocess.TimeoutExpired as exc:
+        rc, out = 124, (exc.stdout or "") + "\nFAIL wall-clock time-out\n"
+        if isinstance(out, bytes):
+            out = out.decode(errors="replace")
+    with open(log, "a") as handle:
+        handle.write("$ " + " ".join(shlex.quote(c) for c in cmd) + "\n" + out + "\n")
+    return rc, out, time.time() - start
+
+
+def run_sim(test, args, build):
+    log = os.path.join(build, f"{test['name']}.sim.log")
+    open(log, "w").close()
+    cmd = shlex.split(args.sim) + ["-f", test["filelist"], "--top", test["top"],
+                                    "--seed", str(args.seed)] + test["params"] + test["plusargs"]
+    rc, out, secs = run(cmd, log, args.timeout)
+    return judge(rc, out), secs, log
+
+
+def run_verilator(test, args, build):
+    log = os.path.join(build, f"{test['name']}.vl.log")
+    open(log, "w").close()
+    mdir = os.path.join(build, "vl", test["name"])
+    os.makedirs(mdir, exist_ok=True)
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+           "-Wno-style", "--timescale", "1ns/1ps", "-j", "2", "--top-module", test["top"],
+           "-f", test["filelist"], "-Mdir", mdir, "-o", "sim"] + test["params"]
+    if args.coverage:
+        cmd += ["--coverage-line", "--coverage-user"]
+    rc, out, secs = run(cmd, log, args.timeout)
+    if rc != 0:
+        return False, secs, log
+    binary = os.path.join(mdir, "sim")
+    cmd = [binary, f"+verilator+seed+{args.seed}"] + test["plusargs"]
+    if args.coverage:
+        cmd.append(f"+verilator+coverage+file+{os.path.join(build, 'cov', test['name'] + '.dat')}")
+    rc, out, more = run(cmd, log, args.timeout)
+    return judge(rc, out), secs + more, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
+    parser.add_argument("--sim", default=os.environ.get("SIM_CMD", ""))
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "test"))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--only", default="")
+    parser.add_argument("--coverage", action="store_true")
+    args = parser.parse_args()
+    if not args.sim:
+        sys.exit("run_tests: no simulator command (SIM_CMD); see tools/README.rst")
+    os.makedirs(os.path.join(args.build, "cov"), exist_ok=True)
+
+    jobs = []
+    for test in parse_list(args.list):
+        if args.only and not re.search(args.only, test["name"]):
+            continue
+        for kind in test["runs"]:
+            if kind not in ("sim", "vl"):
+                sys.exit(f"run_tests: unknown run kind {kind} in {test['name']}")
+            jobs.append((test, kind))
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        for test, kind in jobs:
+            func = run_sim if kind == "sim" else run_verilator
+            futures[pool.submit(func, test, args, args.build)] = (test, kind)
+        for future in concurrent.futures.as_completed(futures):
+            test, kind = futures[future]
+            passed, secs, log = future.result()
+            state = "PASS" if passed else ("KNOWN-FAIL" if test["known"] else "FAIL")
+            print(f"{state:10s} {test['name']:28s} {kind:3s} {secs:7.1f}s  {os.path.relpath(log, ROOT)}",
+                  flush=True)
+            results.append((test, kind, passed))
+
+    passed = sum(1 for _, _, p in results if p)
+    failed = sum(1 for t, _, p in results if not p and not t["known"])
+    known = sum(1 for t, _, p in results if not p and t["known"])
+    if known:
+        print(f"known issues: {known} run(s) failing as listed in the README")
+    if not results:
+        print("run_tests: no test selected")
+        return 1
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

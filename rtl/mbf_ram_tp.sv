@@ -1,0 +1,85 @@
+// ============================================================================
+// mbf_ram_tp.sv : two-port RAM wrapper, one write and one read port
+// ============================================================================
+
+module mbf_ram_tp #(
+    parameter int DEPTH = 256,
+    parameter int WIDTH = 128,
+    localparam int ADDR_W = $clog2(DEPTH)
+) (
+    input  logic              i_clk,
+    input  logic              i_wr_en,
+    input  logic [ADDR_W-1:0] i_wr_addr,
+    input  logic [ WIDTH-1:0] i_wr_data,
+    input  logic              i_rd_en,
+    input  logic [ADDR_W-1:0] i_rd_addr,
+    output logic [ WIDTH-1:0] o_rd_data
+);
+
+  localparam int SLICE_W = 32;
+  localparam bit USE_256X32 = (DEPTH == 256) && (WIDTH % SLICE_W == 0);
+  localparam bit USE_FLOPS = (DEPTH * WIDTH) <= 4096;
+
+  if (USE_256X32) begin : g_256x32
+    localparam int SLICES = WIDTH / SLICE_W;
+
+    for (genvar s = 0; s < SLICES; s++) begin : g_slice
+      // Port A writes, port B reads
+      RM_IHPSG13_2P_256x32_c2_bm_bist u_macro (
+          .A_CLK      (i_clk),
+          .A_MEN      (i_wr_en),
+          .A_WEN      (i_wr_en),
+          .A_REN      (1'b0),
+          .A_ADDR     (i_wr_addr),
+          .A_DIN      (i_wr_data[s*SLICE_W+:SLICE_W]),
+          .A_DLY      (1'b1),
+          .A_DOUT     (),
+          .A_BM       ({SLICE_W{1'b1}}),
+          .A_BIST_CLK (1'b0),
+          .A_BIST_EN  (1'b0),
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR('0),
+          .A_BIST_DIN ('0),
+          .A_BIST_BM  ('0),
+          .B_CLK      (i_clk),
+          .B_MEN      (i_rd_en),
+          .B_WEN      (1'b0),
+          .B_REN      (i_rd_en),
+          .B_ADDR     (i_rd_addr),
+          .B_DIN      ('0),
+          .B_DLY      (1'b1),
+          .B_DOUT     (o_rd_data[s*SLICE_W+:SLICE_W]),
+          .B_BM       ('0),
+          .B_BIST_CLK (1'b0),
+          .B_BIST_EN  (1'b0),
+          .B_BIST_MEN (1'b0),
+          .B_BIST_WEN (1'b0),
+          .B_BIST_REN (1'b0),
+          .B_BIST_ADDR('0),
+          .B_BIST_DIN ('0),
+          .B_BIST_BM  ('0)
+      );
+    end
+
+  end else if (USE_FLOPS) begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] rd_data_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_wr_en) begin
+        mem[i_wr_addr] <= i_wr_data;
+      end
+      if (i_rd_en) begin
+        rd_data_r <= mem[i_rd_addr];
+      end
+    end
+
+    assign o_rd_data = rd_data_r;
+
+  end else begin : g_unsupported
+    $error("mbf_ram_tp: no macro for %0dx%0d", DEPTH, WIDTH);
+  end
+
+endmodule
