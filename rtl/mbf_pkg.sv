@@ -369,6 +369,12 @@ package mbf_pkg;
   localparam int IQ_W = 16;
   localparam int COMP_ACC_W = 24;
 
+  // Fixed latencies of the back end, used to match the tap path
+  localparam int ROT_LATENCY = 0;
+  localparam int SUM_LATENCY = 0;
+  localparam int BFILT_LATENCY = 14;
+  localparam int COMP_LATENCY = 4;
+
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SUM_W-1:0] beam_sum_t;
   typedef logic signed [IQ_W-1:0] iq_t;

@@ -72,12 +72,11 @@ module mbf_ram_sp #(
 
     logic [MACROS-1:0][WIDTH-1:0] macro_rdata;
     logic [SELECT_W-1:0] select;
-    logic [SELECT_W-1:0] select_r;
 
     if (MACROS > 1) begin : g_select
       assign select = i_addr[ADDR_W-1:MACRO_ADDR_W];
     end else begin : g_single
-      assign select = '0;
+      assign select = 1'b0;
     end
 
     for (genvar m = 0; m < MACROS; m++) begin : g_macro
@@ -106,13 +105,19 @@ module mbf_ram_sp #(
     end
 
     // Read select follows the read by one cycle
-    always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) begin
-        select_r <= select;
-      end
-    end
+    if (MACROS > 1) begin : g_read_select
+      logic [SELECT_W-1:0] select_r;
 
-    assign o_rdata = macro_rdata[select_r];
+      always_ff @(posedge i_clk) begin
+        if (i_en && !i_we) begin
+          select_r <= select;
+        end
+      end
+
+      assign o_rdata = macro_rdata[select_r];
+    end else begin : g_read_single
+      assign o_rdata = macro_rdata[0];
+    end
 
   end else if (USE_FLOPS) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
