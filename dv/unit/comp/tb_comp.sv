@@ -1,0 +1,572 @@
+// ============================================================================
+// tb_comp.sv : compounding accumulator unit testbench
+// ============================================================================
+
+module tb_comp;
+  import mbf_pkg::*;
+
+  localparam int LATENCY = 4;
+  localparam int WATCHDOG = 200000;
+  localparam int SAMPLES = 4096;
+  localparam int PLACEHOLDER = 32'h7fff_ffff;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // --------------------------------------------------------------------------
+  logic i_clk = 1'b0;
+  logic i_rst_n = 1'b0;
+
+  always #5 i_clk = ~i_clk;
+
+  line_ctx_t    [LINE_TAGS-1:0] line_ctx;
+  line_cfg_t    [LINE_TAGS-1:0] line_cfg;
+  line_status_t [LINE_TAGS-1:0] line_status;
+  logic                         in_valid;
+  marker_t                      in_marker;
+  iq_pair_t     [NUM_BEAMS-1:0] in_iq;
+  logic                         out_valid;
+  marker_t                      out_marker;
+  iq_pair_t     [NUM_BEAMS-1:0] out_iq;
+  line_event_t                  out_event;
+  logic                         release_valid;
+  line_tag_t                    release_tag;
+
+  mbf_comp u_dut (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_line_ctx     (line_ctx),
+      .i_line_cfg     (line_cfg),
+      .i_line_status  (line_status),
+      .i_valid        (in_valid),
+      .i_marker       (in_marker),
+      .i_iq           (in_iq),
+      .o_valid        (out_valid),
+      .o_marker       (out_marker),
+      .o_iq           (out_iq),
+      .o_event        (out_event),
+      .o_release_valid(release_valid),
+      .o_release_tag  (release_tag)
+  );
+
+  // --------------------------------------------------------------------------
+  // Scoreboard
+  // --------------------------------------------------------------------------
+  typedef struct {
+    int                       cycle;
+    marker_t                  marker;
+    iq_pair_t [NUM_BEAMS-1:0] iq;
+  } beat_t;
+
+  typedef struct {
+    line_tag_t   tag;
+    drop_cause_e cause;
+    logic        saturated;
+  } event_t;
+
+  beat_t     expect_beats       [        $];
+  event_t    expect_events      [        $];
+  line_tag_t expect_releases    [        $];
+  int        dropped_seen       [LINE_TAGS];
+  bit        drop_expected      [LINE_TAGS];
+  int        cycle = 0;
+  int        errors = 0;
+  int        beats_checked = 0;
+  int        compound_drops = 0;
+  string     scenario = "";
+
+  always @(posedge i_clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("FAIL comp watchdog at cycle %0d", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic fail(input string text);
+    errors++;
+    $error("%s: %s (cycle %0d)", scenario, text, cycle);
+  endtask
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (expect_beats.size() > 0 && expect_beats[0].cycle < cycle) begin
+        fail($sformatf("missing beat due at %0d", expect_beats[0].cycle));
+        void'(expect_beats.pop_front());
+      end
+      if (out_valid) begin
+        if (expect_beats.size() == 0) begin
+          fail($sformatf("unexpected beat %p", out_marker));
+        end else begin
+          beat_t want;
+          want = expect_beats.pop_front();
+          beats_checked++;
+          if (want.cycle != cycle) fail($sformatf("beat at %0d, expected %0d", cycle, want.cycle));
+          if (want.marker != out_marker)
+            fail($sformatf("marker %p, expected %p", out_marker, want.marker));
+          if (want.iq != out_iq)
+            fail($sformatf("tag %0d data %h, expected %h", out_marker.tag, out_iq, want.iq));
+        end
+      end
+      if (out_event.valid) begin
+        if (expect_events.size() == 0) begin
+          fail($sformatf("unexpected event %p", out_event));
+        end else begin
+          event_t want;
+          want = expect_events.pop_front();
+          if (out_event.tag != want.tag || out_event.cause != want.cause
+              || out_event.flags.compound_saturated != want.saturated
+              || out_event.flags.filter_saturated) begin
+            fail($sformatf("event %p, expected %p", out_event, want));
+          end
+          if (out_event.cause == DROP_COMPOUND) begin
+            dropped_seen[out_event.tag]++;
+            compound_drops++;
+          end
+        end
+      end
+      if (release_valid) begin
+        if (expect_releases.size() == 0) begin
+          fail($sformatf("unexpected release of tag %0d", release_tag));
+        end else begin
+          line_tag_t want;
+          want = expect_releases.pop_front();
+          if (want != release_tag)
+            fail($sformatf("release of %0d, expected %0d", release_tag, want));
+        end
+      end
+    end
+  end
+
+  // Paths that the scenarios must reach
+  int collisions = 0;
+  int pending_forwards = 0;
+  int stage_forwards = 0;
+  int saturation_events = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (|u_dut.collide) collisions++;
+      if (u_dut.hit_pending) pending_forwards++;
+      if (u_dut.hit_stage2) stage_forwards++;
+      if (out_event.valid && out_event.flags.compound_saturated) saturation_events++;
+    end
+  end
+
+  // A dropped line's event must reach the context store before its last beat
+  always @(posedge i_clk) begin
+    if (i_rst_n && out_valid && out_marker.last) begin
+      if (drop_expected[out_marker.tag] && dropped_seen[out_marker.tag] == 0) begin
+        fail($sformatf("tag %0d left before its COMPOUND event", out_marker.tag));
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Group model
+  // --------------------------------------------------------------------------
+  typedef enum {
+    MODEL_BYPASS,
+    MODEL_FIRST,
+    MODEL_MIDDLE,
+    MODEL_LAST,
+    MODEL_SWALLOW
+  } model_role_e;
+
+  longint    acc               [NUM_BEAMS][2][SAMPLES];
+  bit        group_open = 1'b0;
+  int        group_expect;
+  int        group_size;
+  int        group_length;
+  bit        group_broken;
+  bit        group_saturated;
+  bit        held_valid = 1'b0;
+  line_tag_t held_tag;
+
+  function automatic longint clamp(input longint value, input longint limit, inout bit clipped);
+    if (value > limit - 1) begin
+      clipped = 1'b1;
+      return limit - 1;
+    end
+    if (value < -limit) begin
+      clipped = 1'b1;
+      return -limit;
+    end
+    return value;
+  endfunction
+
+  function automatic bit held_dropped();
+    return held_valid && (line_status[held_tag].cause != DROP_NONE);
+  endfunction
+
+  function automatic void expect_drop(input line_tag_t tag);
+    expect_events.push_back('{tag: tag, cause: DROP_COMPOUND, saturated: 1'b0});
+    drop_expected[tag] = 1'b1;
+    dropped_seen[tag]  = 0;
+  endfunction
+
+  function automatic void release_held();
+    if (held_valid) begin
+      expect_releases.push_back(held_tag);
+      if (held_dropped()) group_broken = 1'b1;
+      held_valid = 1'b0;
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Line driver
+  // --------------------------------------------------------------------------
+  int hold_percent = 0;
+  int stop_after = -1;
+  line_tag_t next_tag = '0;
+
+  function automatic line_tag_t take_tag();
+    next_tag = next_tag + 1'b1;
+    drop_expected[next_tag] = 1'b0;
+    return next_tag;
+  endfunction
+
+  task automatic idle(input int cycles);
+    repeat (cycles) begin
+      @(posedge i_clk);
+      in_valid <= 1'b0;
+    end
+  endtask
+
+  task automatic drive_beat(input marker_t marker, input iq_pair_t [NUM_BEAMS-1:0] iq,
+                            output int drive_cycle);
+    @(posedge i_clk);
+    while (($urandom() % 100) < hold_percent) begin
+      in_valid <= 1'b0;
+      @(posedge i_clk);
+    end
+    in_valid <= 1'b1;
+    in_marker <= marker;
+    in_iq <= iq;
+    drive_cycle = cycle;
+  endtask
+
+  task automatic send_token(input line_tag_t tag);
+    int    when;
+    beat_t want;
+    drop_expected[tag] = 1'b0;
+    drive_beat('{start: 1'b1, last: 1'b1, token: 1'b1, tag: tag}, '0, when);
+    want.cycle = when + LATENCY + 1;
+    want.marker = '{start: 1'b1, last: 1'b1, token: 1'b1, tag: tag};
+    want.iq = '0;
+    if (group_open) begin
+      release_held();
+      group_broken = 1'b1;
+      if (group_expect == group_size) begin
+        expect_drop(tag);
+        expect_beats.push_back(want);
+        group_open = 1'b0;
+      end else begin
+        group_expect++;
+        held_valid = 1'b1;
+        held_tag   = tag;
+      end
+    end else begin
+      expect_beats.push_back(want);
+    end
+  endtask
+
+  // members 0 means an uncompounded line; kind 0 random, 1 large
+  task automatic send_line(input line_tag_t tag, input int members, input int member,
+                           input int weight, input int length, input drop_cause_e cause,
+                           input int kind, input bit tap = 1'b0);
+    model_role_e                 role;
+    bit                          compounded;
+    bit                          zero_out;
+    bit                          clipped;
+    int                          when;
+    beat_t                       want;
+    iq_pair_t    [NUM_BEAMS-1:0] iq;
+
+    line_cfg[tag] = '0;
+    line_cfg[tag].beams_minus_one = BEAM_W'($urandom());
+    line_cfg[tag].length = LINE_LEN_W'(length);
+    line_cfg[tag].out_mode = tap ? OUT_TAP : OUT_BEAM;
+    line_cfg[tag].comp_members_minus_one = COMP_COUNT_W'((members == 0) ? 0 : members - 1);
+    line_cfg[tag].comp_member = COMP_COUNT_W'(member);
+    line_cfg[tag].comp_weight = COMP_WEIGHT_W'(weight);
+    line_status[tag] = '0;
+    line_status[tag].cause = cause;
+    line_ctx[tag] = '0;
+    drop_expected[tag] = 1'b0;
+
+    // Classify the line as the specification does
+    compounded = (members > 1) && !tap;
+    zero_out = 1'b0;
+    if (group_open && compounded && member == group_expect && members - 1 == group_size
+        && length == group_length) begin
+      if (member == group_size) begin
+        role = MODEL_LAST;
+        release_held();
+        zero_out = group_broken || (cause != DROP_NONE);
+        if (zero_out) expect_drop(tag);
+        group_open = 1'b0;
+      end else begin
+        role = MODEL_MIDDLE;
+        group_expect++;
+      end
+    end else begin
+      if (group_open) begin
+        // Abandoned: drop token on the held tag in the slot before this line
+        beat_t token;
+        token.cycle = PLACEHOLDER;
+        token.marker = '{start: 1'b1, last: 1'b1, token: 1'b1, tag: held_tag};
+        token.iq = '0;
+        expect_drop(held_tag);
+        expect_beats.push_back(token);
+        held_valid = 1'b0;
+        group_open = 1'b0;
+      end
+      if (!compounded) begin
+        role = MODEL_BYPASS;
+      end else begin
+        group_size = members - 1;
+        group_length = length;
+        group_expect = member + 1;
+        group_broken = member != 0;
+        group_saturated = 1'b0;
+        if (member == members - 1) begin
+          role = MODEL_LAST;
+          zero_out = 1'b1;
+          expect_drop(tag);
+        end else begin
+          role = MODEL_FIRST;
+          group_open = 1'b1;
+        end
+      end
+    end
+
+    for (int k = 0; k < length; k++) begin
+      if (k == stop_after) return;
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        if (kind == 1) begin
+          iq[b].i = ($urandom() % 2) ? 16'sd32767 : -16'sd32768;
+          iq[b].q = ($urandom() % 2) ? 16'sd30000 : -16'sd31000;
+        end else begin
+          iq[b].i = IQ_W'($urandom());
+          iq[b].q = IQ_W'($urandom());
+        end
+      end
+      drive_beat('{start: (k == 0), last: (k == length - 1), token: 1'b0, tag: tag}, iq, when);
+      if (k == 0 && expect_beats.size() > 0 && expect_beats[$].cycle == PLACEHOLDER) begin
+        expect_beats[$].cycle = when + LATENCY;
+      end
+      want.cycle = when + LATENCY + 1;
+      want.marker = '{start: (k == 0), last: (k == length - 1), token: 1'b0, tag: tag};
+      want.iq = iq;
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        for (int c = 0; c < 2; c++) begin
+          longint x;
+          longint total;
+          x = (c == 0) ? longint'($signed(iq[b].i)) : longint'($signed(iq[b].q));
+          clipped = 1'b0;
+          case (role)
+            MODEL_FIRST: acc[b][c][k] = x * weight;
+            MODEL_MIDDLE: acc[b][c][k] = clamp(acc[b][c][k] + x * weight, 1 << 23, clipped);
+            MODEL_LAST: begin
+              total = clamp(acc[b][c][k] + x * weight, 1 << 23, clipped);
+              total = clamp((total + 64) >>> 7, 1 << 15, clipped);
+              if (zero_out) total = 0;
+              if (c == 0) want.iq[b].i = IQ_W'(total);
+              else want.iq[b].q = IQ_W'(total);
+            end
+            default: ;
+          endcase
+          if (clipped && !zero_out) group_saturated = 1'b1;
+        end
+      end
+      if (role == MODEL_BYPASS || role == MODEL_LAST) expect_beats.push_back(want);
+    end
+
+    if (role == MODEL_LAST && !zero_out && group_saturated) begin
+      expect_events.push_back('{tag: tag, cause: DROP_NONE, saturated: 1'b1});
+    end
+    if (role == MODEL_FIRST || role == MODEL_MIDDLE) begin
+      release_held();
+      held_valid = 1'b1;
+      held_tag   = tag;
+    end
+  endtask
+
+  // Reset in the middle of a member line, then a token in the first cycle
+  // after it. The reset forgets the open group and its held tag.
+  task automatic reset_mid_line();
+    beat_t want;
+    @(posedge i_clk);
+    i_rst_n  <= 1'b0;
+    in_valid <= 1'b0;
+    expect_beats = expect_beats.find(x) with (x.cycle <= cycle);
+    expect_events.delete();
+    expect_releases.delete();
+    group_open = 1'b0;
+    held_valid = 1'b0;
+    repeat (3) @(posedge i_clk);
+    i_rst_n   <= 1'b1;
+    in_valid  <= 1'b1;
+    in_marker <= '{start: 1'b1, last: 1'b1, token: 1'b1, tag: 4'd9};
+    in_iq     <= '0;
+    want.cycle = cycle + LATENCY + 1;
+    want.marker = '{start: 1'b1, last: 1'b1, token: 1'b1, tag: 4'd9};
+    want.iq = '0;
+    expect_beats.push_back(want);
+  endtask
+
+  // Whole group with weights that sum to one
+  task automatic send_group(input int members, input int length, input int drop_member,
+                            input int kind);
+    for (int m = 0; m < members; m++) begin
+      send_line(take_tag(), members, m, 128 / members, length,
+                (m == drop_member) ? DROP_WINDOW : DROP_NONE, kind);
+    end
+  endtask
+
+  task automatic check_point(input string name);
+    idle(LATENCY + 6);
+    if (expect_beats.size() != 0) fail("beats left over");
+    if (expect_events.size() != 0) fail("events left over");
+    if (expect_releases.size() != 0) fail("releases left over");
+    $display("scenario %s: %0d beats checked, %0d COMPOUND drops, %0d errors", name, beats_checked,
+             compound_drops, errors);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Scenarios
+  // --------------------------------------------------------------------------
+  initial begin
+    int drops_before;
+
+    in_valid = 1'b0;
+    in_marker = '0;
+    in_iq = '0;
+    line_ctx = '0;
+    line_cfg = '0;
+    line_status = '0;
+    repeat (4) @(posedge i_clk);
+    i_rst_n <= 1'b1;
+    repeat (2) @(posedge i_clk);
+
+    // Uncompounded lines, tap lines and tokens keep the fixed latency
+    scenario = "passthrough";
+    hold_percent = 30;
+    for (int n = 0; n < 12; n++) begin
+      send_line(take_tag(), 0, 0, 0, 1 + ($urandom() % 40), DROP_NONE, 0, n % 5 == 4);
+      if (n % 3 == 2) send_token(take_tag());
+    end
+    check_point(scenario);
+
+    // Eight firings compounded
+    scenario = "group8";
+    hold_percent = 25;
+    send_group(8, 300, -1, 0);
+    send_line(take_tag(), 0, 0, 0, 20, DROP_NONE, 0);
+    send_group(8, 77, -1, 0);
+    check_point(scenario);
+
+    // One member dropped upstream gives exactly one COMPOUND drop
+    scenario = "member_drop";
+    drops_before = compound_drops;
+    send_group(8, 64, 3, 0);
+    check_point(scenario);
+    if (compound_drops - drops_before != 1)
+      fail("member drop did not give exactly one COMPOUND drop");
+    drops_before = compound_drops;
+    send_group(4, 33, 3, 0);
+    check_point(scenario);
+    if (compound_drops - drops_before != 1)
+      fail("last member drop did not give exactly one COMPOUND drop");
+
+    // R = 1 at full rate: members back to back, odd and short lengths meet
+    // in one bank at the line boundary
+    scenario = "full_rate";
+    hold_percent = 0;
+    send_group(5, 257, -1, 0);
+    send_group(3, 1, -1, 0);
+    send_group(4, 3, -1, 0);
+    send_group(2, 2, -1, 0);
+    send_group(6, 129, -1, 0);
+    send_line(take_tag(), 0, 0, 0, 9, DROP_NONE, 0);
+    send_group(16, 41, -1, 0);
+    check_point(scenario);
+
+    // Tokens in place of members, abandoned and stray groups
+    scenario = "missing";
+    hold_percent = 10;
+    drops_before = compound_drops;
+    send_line(take_tag(), 4, 0, 32, 25, DROP_NONE, 0);
+    send_token(take_tag());
+    send_line(take_tag(), 4, 2, 32, 25, DROP_NONE, 0);
+    send_line(take_tag(), 4, 3, 32, 25, DROP_NONE, 0);
+    send_line(take_tag(), 3, 0, 40, 18, DROP_NONE, 0);
+    send_line(take_tag(), 3, 1, 40, 18, DROP_NONE, 0);
+    send_token(take_tag());
+    send_line(take_tag(), 5, 0, 20, 30, DROP_NONE, 0);
+    send_line(take_tag(), 5, 1, 20, 30, DROP_NONE, 0);
+    send_line(take_tag(), 0, 0, 0, 12, DROP_NONE, 0);
+    send_line(take_tag(), 5, 2, 20, 30, DROP_NONE, 0);
+    send_line(take_tag(), 5, 3, 20, 30, DROP_NONE, 0);
+    send_line(take_tag(), 5, 4, 20, 30, DROP_NONE, 0);
+    send_line(take_tag(), 2, 0, 64, 10, DROP_NONE, 0);
+    send_line(take_tag(), 3, 0, 64, 10, DROP_NONE, 0);
+    send_line(take_tag(), 3, 1, 64, 10, DROP_NONE, 0);
+    send_line(take_tag(), 3, 2, 64, 11, DROP_NONE, 0);
+    check_point(scenario);
+    hold_percent = 0;
+    send_line(take_tag(), 2, 0, 64, 6, DROP_NONE, 0);
+    send_line(take_tag(), 2, 1, 64, 6, DROP_NONE, 0, 1'b1);
+    send_group(2, 6, -1, 0);
+    check_point(scenario);
+
+    // Saturation of the accumulator and of the output
+    scenario = "saturation";
+    hold_percent = 5;
+    for (int m = 0; m < 6; m++) send_line(take_tag(), 6, m, 255, 40, DROP_NONE, 1);
+    for (int m = 0; m < 3; m++) send_line(take_tag(), 3, m, 200, 40, DROP_NONE, 1);
+    send_group(4, 50, -1, 0);
+    check_point(scenario);
+
+    // Random mix
+    scenario = "random";
+    for (int n = 0; n < 40; n++) begin
+      int pick;
+      pick = $urandom() % 10;
+      hold_percent = ($urandom() % 2) ? 0 : 20;
+      if (pick < 5)
+        send_group(2 + ($urandom() % 7), 1 + ($urandom() % 90), ($urandom() % 6 == 0) ? 1 : -1, 0);
+      else if (pick < 8) send_line(take_tag(), 0, 0, 0, 1 + ($urandom() % 50), DROP_NONE, 0);
+      else if (pick < 9) send_token(take_tag());
+      else send_line(take_tag(), 4, $urandom() % 4, 50, 1 + ($urandom() % 20), DROP_NONE, 0);
+    end
+    check_point(scenario);
+
+    // Reset in mid-traffic with a group open
+    scenario = "reset";
+    hold_percent = 0;
+    send_line(take_tag(), 3, 0, 40, 30, DROP_NONE, 0);
+    stop_after = 12;
+    send_line(take_tag(), 3, 1, 40, 30, DROP_NONE, 0);
+    stop_after = -1;
+    reset_mid_line();
+    send_group(3, 30, -1, 0);
+    send_line(take_tag(), 0, 0, 0, 10, DROP_NONE, 0);
+    check_point(scenario);
+
+    $display(
+        "paths: %0d collisions, %0d pending forwards, %0d stage forwards, %0d saturation events",
+        collisions, pending_forwards, stage_forwards, saturation_events);
+    if (collisions == 0 || pending_forwards == 0 || stage_forwards == 0)
+      fail("bank collision paths not reached");
+    if (saturation_events == 0) fail("no saturation event");
+    if (errors == 0) begin
+      $display("PASS comp (%0d beats, %0d COMPOUND drops)", beats_checked, compound_drops);
+      $finish;
+    end else begin
+      $display("FAIL comp %0d mismatches", errors);
+      $fatal(1, "comp failed");
+    end
+  end
+
+endmodule
