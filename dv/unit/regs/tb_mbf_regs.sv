@@ -1,0 +1,1190 @@
+// ============================================================================
+// tb_mbf_regs.sv : register file and table unit test
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_mbf_regs;
+  import mbf_pkg::*;
+
+  localparam int CYCLE_LIMIT = 400000;
+  localparam int RANDOM_OPS = 2500;
+
+  // --------------------------------------------------------------------------
+  // Register map as the interface document gives it
+  // --------------------------------------------------------------------------
+  typedef enum int {
+    ACC_RO,
+    ACC_RW,
+    ACC_RW_IDLE,
+    ACC_W1C,
+    ACC_SPECIAL
+  } access_e;
+
+  typedef struct {
+    string           name;
+    logic [17:0]     addr;
+    logic [31:0]     reset;
+    logic [31:0]     bits;
+    access_e access;
+  } reg_desc_t;
+
+  reg_desc_t reg_table[$];
+
+  function automatic void add_reg(string name, logic [17:0] addr, logic [31:0] reset,
+                                  logic [31:0] bits, access_e access);
+    reg_desc_t r;
+    r.name   = name;
+    r.addr   = addr;
+    r.reset  = reset;
+    r.bits   = bits;
+    r.access = access;
+    reg_table.push_back(r);
+  endfunction
+
+  function automatic logic [31:0] lane_reset(int word);
+    logic [31:0] value;
+    for (int j = 0; j < 4; j++) value[j*8+:8] = 8'(4 * word + j);
+    return value;
+  endfunction
+
+  initial begin
+    add_reg("ID", 18'h00000, 32'h4D42_4601, 32'hFFFF_FFFF, ACC_RO);
+    add_reg("FEATURES", 18'h00004, 32'h0704_C040, 32'h070F_FFFF, ACC_RO);
+    add_reg("CTRL", 18'h00008, 32'h0, 32'h1, ACC_RW);
+    add_reg("STATUS", 18'h0000C, 32'h0, 32'h0000_01F7, ACC_RO);
+    add_reg("EVENTS", 18'h00010, 32'h0, 32'h0003_FFFF, ACC_W1C);
+    add_reg("IRQ_ENABLE", 18'h00014, 32'h0, 32'h0003_FFFF, ACC_RW);
+    add_reg("IRQ_PENDING", 18'h00018, 32'h0, 32'h0003_FFFF, ACC_RO);
+    add_reg("SWAP", 18'h00020, 32'h0, 32'h0000_00FF, ACC_SPECIAL);
+    add_reg("BANKS", 18'h00024, 32'h0, 32'h0000_FF0F, ACC_RO);
+    add_reg("FRAME_LEN", 18'h00028, 32'h1, 32'h0000_01FF, ACC_SPECIAL);
+    add_reg("WALK_POS", 18'h0002C, 32'h0, 32'h0000_00FF, ACC_SPECIAL);
+    add_reg("COND", 18'h00030, 32'h100, 32'h0000_010F, ACC_RW);
+    add_reg("RING_BASE", 18'h00040, 32'h0, 32'hFFFF_FF00, ACC_RW_IDLE);
+    add_reg("SLOT_STRIDE", 18'h00044, 32'h0, 32'hFFFF_FF00, ACC_RW_IDLE);
+    add_reg("SLOT_COUNT", 18'h00048, 32'h1, 32'h0000_FFFF, ACC_SPECIAL);
+    add_reg("DESC_BASE", 18'h0004C, 32'h0, 32'hFFFF_FFF0, ACC_RW_IDLE);
+    add_reg("LINE_COUNT", 18'h00050, 32'h0, 32'hFFFF_FFFF, ACC_RW);
+    add_reg("DROP_COUNT", 18'h00054, 32'h0, 32'hFFFF_FFFF, ACC_RW);
+    add_reg("SAMPLE_COUNT", 18'h00058, 32'h0, 32'hFFFF_FFFF, ACC_SPECIAL);
+    add_reg("DEAD_LO", 18'h00060, 32'h0, 32'hFFFF_FFFF, ACC_RW_IDLE);
+    add_reg("DEAD_HI", 18'h00064, 32'h0, 32'hFFFF_FFFF, ACC_RW_IDLE);
+    for (int w = 0; w < 16; w++) begin
+      add_reg($sformatf("LANE_MAP%0d", w), 18'h00100 + 18'(4 * w), lane_reset(w), 32'h3F3F_3F3F,
+              ACC_RW_IDLE);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // DUT
+  // --------------------------------------------------------------------------
+  logic                                            clk = 1'b0;
+  logic                                            rst_n;
+  logic                                            psel;
+  logic                                            penable;
+  logic                                            pwrite;
+  logic         [APB_ADDR_W-1:0]                   paddr;
+  logic         [          31:0]                   pwdata;
+  logic         [           3:0]                   pstrb;
+  logic         [          31:0]                   prdata;
+  logic                                            pready;
+  logic                                            pslverr;
+  logic                                            irq;
+  regs_cfg_t                                       cfg;
+  logic                                            lt_req;
+  logic                                            lt_bank;
+  line_index_t                                     lt_index;
+  logic         [           3:0]                   lt_word;
+  logic                                            lt_gnt;
+  logic                                            lt_rvalid;
+  logic         [          63:0]                   lt_rdata;
+  logic                                            geo_req;
+  logic                                            geo_bank;
+  logic         [ ELEMENT_W-1:0]                   geo_element;
+  logic                                            geo_gnt;
+  logic                                            geo_rvalid;
+  element_t                                        geo_rdata;
+  scale_t       [           1:0]                   geo_scale;
+  apod_weight_t [           1:0][APOD_ENTRIES-1:0] apod_table;
+  filter_bank_t [           1:0]                   filter_bank;
+  desc_event_t                                     desc_event;
+  logic         [ LINE_TAGS-1:0]                   tag_busy;
+  line_ctx_t    [ LINE_TAGS-1:0]                   line_ctx;
+  timestamp_t                                      sample_count;
+  logic                                            seq_lt_req;
+  line_index_t                                     seq_lt_index;
+  logic         [           1:0][            63:0] seq_lt_rdata;
+  logic                                            seq_lt_written;
+  logic         [           1:0][            63:0] seq_entry0;
+  bank_set_t                                       bank_active;
+  bank_set_t                                       swap_pending;
+  bank_set_t                                       swap_frame;
+  bank_set_t                                       swap_apply;
+  logic                                            walk_we;
+  line_index_t                                     walk_wdata;
+  line_index_t                                     walk_pos;
+  logic                                            early_trigger;
+  logic                                            trigger_lost;
+  logic         [           2:0]                   queue_count;
+  logic         [           2:0]                   options;
+
+  always #5 clk = ~clk;
+
+  mbf_regs dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_psel          (psel),
+      .i_penable       (penable),
+      .i_pwrite        (pwrite),
+      .i_paddr         (paddr),
+      .i_pwdata        (pwdata),
+      .i_pstrb         (pstrb),
+      .i_pprot         (3'b000),
+      .o_prdata        (prdata),
+      .o_pready        (pready),
+      .o_pslverr       (pslverr),
+      .o_irq           (irq),
+      .o_cfg           (cfg),
+      .i_lt_req        (lt_req),
+      .i_lt_bank       (lt_bank),
+      .i_lt_index      (lt_index),
+      .i_lt_word       (lt_word),
+      .o_lt_gnt        (lt_gnt),
+      .o_lt_rvalid     (lt_rvalid),
+      .o_lt_rdata      (lt_rdata),
+      .i_geo_req       (geo_req),
+      .i_geo_bank      (geo_bank),
+      .i_geo_element   (geo_element),
+      .o_geo_gnt       (geo_gnt),
+      .o_geo_rvalid    (geo_rvalid),
+      .o_geo_rdata     (geo_rdata),
+      .o_geo_scale     (geo_scale),
+      .o_apod_table    (apod_table),
+      .o_filter_bank   (filter_bank),
+      .i_desc_event    (desc_event),
+      .i_tag_busy      (tag_busy),
+      .i_line_ctx      (line_ctx),
+      .i_sample_count  (sample_count),
+      .i_seq_lt_req    (seq_lt_req),
+      .i_seq_lt_index  (seq_lt_index),
+      .o_seq_lt_rdata  (seq_lt_rdata),
+      .o_seq_lt_written(seq_lt_written),
+      .o_seq_entry0    (seq_entry0),
+      .o_bank_active   (bank_active),
+      .o_swap_pending  (swap_pending),
+      .o_swap_frame    (swap_frame),
+      .i_swap_apply    (swap_apply),
+      .o_walk_we       (walk_we),
+      .o_walk_wdata    (walk_wdata),
+      .i_walk_pos      (walk_pos),
+      .i_early_trigger (early_trigger),
+      .i_trigger_lost  (trigger_lost),
+      .i_queue_count   (queue_count),
+      .i_options       (options)
+  );
+
+  // --------------------------------------------------------------------------
+  // Watchdog and failure count
+  // --------------------------------------------------------------------------
+  int errors = 0;
+  int cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CYCLE_LIMIT) begin
+      $display("FAIL tb_mbf_regs watchdog");
+      $fatal(1, "watchdog");
+    end
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    $display("ERROR: %0t %s", $time, message);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Table model
+  // --------------------------------------------------------------------------
+  logic      [63:0] lt_model      [2]            [LINE_ENTRIES] [LINE_WORDS64];
+  logic      [63:0] lt_known      [2]            [LINE_ENTRIES] [LINE_WORDS64];
+  logic      [63:0] entry0_model  [2];
+  logic      [23:0] geo_x         [2]            [NUM_ELEMENTS];
+  logic      [23:0] geo_z         [2]            [NUM_ELEMENTS];
+  logic      [31:0] geo_normal    [2]            [NUM_ELEMENTS];
+  logic             geo_dead      [2]            [NUM_ELEMENTS];
+  logic      [ 3:0] geo_known     [2]            [NUM_ELEMENTS];
+  logic      [31:0] scale_model   [2];
+  logic      [31:0] flop_model    [logic [17:0]];
+  logic      [31:0] flop_known    [logic [17:0]];
+  bank_set_t        model_active;
+  bank_set_t        model_pending;
+  bank_set_t        model_frame;
+  logic             model_enable;
+
+  function automatic logic [31:0] strobe_mask(logic [3:0] strb);
+    logic [31:0] m;
+    for (int b = 0; b < 4; b++) m[b*8+:8] = {8{strb[b]}};
+    return m;
+  endfunction
+
+  function automatic logic [31:0] sext(logic [31:0] value, int width);
+    logic [31:0] r;
+    r = value & ((32'h1 << width) - 1);
+    if (r[width-1]) r = r | ~((32'h1 << width) - 1);
+    return r;
+  endfunction
+
+  // Table of the flop-table field widths, signed widths negative
+  function automatic int field_width(logic [17:0] addr);
+    logic [10:0] off;
+    if (addr[17:10] == 8'h88) return 12;
+    off = addr[10:0];
+    if (off < 11'h080) return -18;
+    if (off < 11'h180) return 16;
+    if (off == 11'h180) return 5;
+    if ((off >= 11'h200) && (off < 11'h400)) begin
+      case (off[3:2])
+        2'd0: return 16;
+        2'd1: return 24;
+        2'd2: return -24;
+        default: return 0;
+      endcase
+    end
+    return 0;
+  endfunction
+
+  // Region, table and bank of a table address; table -1 for registers
+  function automatic void classify(input logic [17:0] addr, output int table_id, output int bank,
+                                   output bit mapped, output bit is_ram);
+    table_id = -1;
+    bank     = 0;
+    mapped   = 1'b0;
+    is_ram   = 1'b0;
+    if (addr[17:12] == 0) begin
+      mapped = 1'b0;
+      foreach (reg_table[i]) if (reg_table[i].addr == {addr[17:2], 2'b00}) mapped = 1'b1;
+    end else if (addr[17:16] == 2'b01) begin
+      table_id = 0;
+      bank     = addr[15];
+      mapped   = 1'b1;
+      is_ram   = 1'b1;
+    end else if (addr[17:13] == 5'b10000) begin
+      int slot;
+      table_id = 1;
+      bank     = addr[12];
+      slot     = addr[11:4];
+      if (slot == 0) mapped = (addr[3:2] == 0);
+      else if (slot <= NUM_ELEMENTS) begin
+        mapped = 1'b1;
+        is_ram = 1'b1;
+      end
+    end else if (addr[17:10] == 8'h88) begin
+      table_id = 2;
+      bank     = addr[9];
+      mapped   = 1'b1;
+    end else if (addr[17:12] == 6'h24) begin
+      table_id = 3;
+      bank     = addr[11];
+      mapped   = (field_width(addr) != 0);
+    end
+  endfunction
+
+  // In-use state driven into the DUT
+  logic [NUM_TABLES-1:0][1:0] model_in_use;
+
+  function automatic bit table_write_allowed(int table_id, int bank);
+    return (bank != model_active[table_id]) && !model_pending[table_id]
+        && !model_in_use[table_id][bank];
+  endfunction
+
+  // Expected read value of a table address
+  function automatic logic [31:0] table_read(logic [17:0] addr, output logic [31:0] known);
+    int table_id, bank;
+    bit mapped, is_ram;
+    classify(addr, table_id, bank, mapped, is_ram);
+    known = 32'hFFFF_FFFF;
+    if (table_id == 0) begin
+      int index = addr[14:7];
+      int word = addr[6:3];
+      if (addr[2]) begin
+        known = lt_known[bank][index][word][63:32];
+        return lt_model[bank][index][word][63:32];
+      end
+      known = lt_known[bank][index][word][31:0];
+      return lt_model[bank][index][word][31:0];
+    end else if (table_id == 1) begin
+      int slot = addr[11:4];
+      if (slot == 0) return scale_model[bank];
+      case (addr[3:2])
+        2'd0: begin
+          known = geo_known[bank][slot-1][0] ? '1 : '0;
+          return sext(32'(geo_x[bank][slot-1]), 24);
+        end
+        2'd1: begin
+          known = geo_known[bank][slot-1][1] ? '1 : '0;
+          return sext(32'(geo_z[bank][slot-1]), 24);
+        end
+        2'd2: begin
+          known = geo_known[bank][slot-1][2] ? '1 : '0;
+          return geo_normal[bank][slot-1];
+        end
+        default: begin
+          known = geo_known[bank][slot-1][3] ? '1 : '0;
+          return 32'(geo_dead[bank][slot-1]);
+        end
+      endcase
+    end else begin
+      int width = field_width(addr);
+      logic [17:0] key = {addr[17:2], 2'b00};
+      if (!flop_model.exists(key)) begin
+        known = '0;
+        return '0;
+      end
+      if (width < 0) begin
+        known = flop_known[key] & ((32'h1 << -width) - 1);
+        return sext(flop_model[key], -width);
+      end
+      known = flop_known[key] & ((32'h1 << width) - 1);
+      return flop_model[key] & ((32'h1 << width) - 1);
+    end
+  endfunction
+
+  // Model update of a completed table write
+  function automatic void table_write(logic [17:0] addr, logic [31:0] data, logic [3:0] strb);
+    int table_id, bank;
+    bit mapped, is_ram;
+    logic [31:0] m;
+    m = strobe_mask(strb);
+    classify(addr, table_id, bank, mapped, is_ram);
+    if (table_id == 0) begin
+      int index = addr[14:7];
+      int word = addr[6:3];
+      logic [63:0] m64 = addr[2] ? {m, 32'h0} : {32'h0, m};
+      logic [63:0] d64 = {data, data};
+      lt_model[bank][index][word] = (lt_model[bank][index][word] & ~m64) | (d64 & m64);
+      lt_known[bank][index][word] = lt_known[bank][index][word] | m64;
+      if ((index == 0) && (word == 0)) begin
+        entry0_model[bank] = (entry0_model[bank] & ~m64) | (d64 & m64);
+      end
+    end else if (table_id == 1) begin
+      int slot = addr[11:4];
+      if (slot == 0) begin
+        scale_model[bank] = (scale_model[bank] & ~m) | (data & m);
+      end else begin
+        int e = slot - 1;
+        case (addr[3:2])
+          2'd0: begin
+            geo_x[bank][e] = (geo_x[bank][e] & ~m[23:0]) | (data[23:0] & m[23:0]);
+            if (m[23:0] == 24'hFFFFFF) geo_known[bank][e][0] = 1'b1;
+          end
+          2'd1: begin
+            geo_z[bank][e] = (geo_z[bank][e] & ~m[23:0]) | (data[23:0] & m[23:0]);
+            if (m[23:0] == 24'hFFFFFF) geo_known[bank][e][1] = 1'b1;
+          end
+          2'd2: begin
+            geo_normal[bank][e] = (geo_normal[bank][e] & ~m) | (data & m);
+            if (m == 32'hFFFFFFFF) geo_known[bank][e][2] = 1'b1;
+          end
+          default: begin
+            if (strb[0]) begin
+              geo_dead[bank][e]     = data[0];
+              geo_known[bank][e][3] = 1'b1;
+            end
+          end
+        endcase
+      end
+    end else begin
+      logic [17:0] key = {addr[17:2], 2'b00};
+      logic [31:0] old = flop_model.exists(key) ? flop_model[key] : 32'h0;
+      logic [31:0] old_known = flop_known.exists(key) ? flop_known[key] : 32'h0;
+      flop_model[key] = (old & ~m) | (data & m);
+      flop_known[key] = old_known | m;
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // APB master
+  // --------------------------------------------------------------------------
+  int wait_histogram[5];
+
+  task automatic apb(input bit write, input logic [17:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    int waits;
+    // Drive at the falling edge and sample just after it, away from the DUT edge
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = write ? strb : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    waits   = 0;
+    forever begin
+      #1;
+      if (pready) break;
+      @(negedge clk);
+      waits++;
+      if (waits > 200) begin
+        fail($sformatf("APB transfer at %h never completed", addr));
+        break;
+      end
+    end
+    rdata = prdata;
+    err   = pslverr;
+    wait_histogram[(waits>4)?4 : waits]++;
+    // Wait states as documented
+    begin
+      int table_id, bank;
+      bit mapped, is_ram;
+      classify(addr, table_id, bank, mapped, is_ram);
+      if (err && (waits != 0)) fail($sformatf("error at %h after %0d wait states", addr, waits));
+      if (!err && !is_ram && (waits != (write ? 0 : 1))) begin
+        fail($sformatf("%s of %h took %0d wait states", write ? "write" : "read", addr, waits));
+      end
+      if (!err && is_ram && !write && (waits < 2)) begin
+        fail($sformatf("memory read of %h took %0d wait states", addr, waits));
+      end
+    end
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic reg_write(logic [17:0] addr, logic [31:0] data, bit expect_err = 1'b0,
+                           logic [3:0] strb = 4'hF);
+    logic [31:0] rdata;
+    logic err;
+    apb(1'b1, addr, data, strb, rdata, err);
+    if (err !== expect_err) begin
+      fail($sformatf("write %h: PSLVERR %b, expected %b", addr, err, expect_err));
+    end
+  endtask
+
+  task automatic reg_read(logic [17:0] addr, output logic [31:0] data, input bit expect_err = 0);
+    logic err;
+    apb(1'b0, addr, 32'h0, 4'h0, data, err);
+    if (err !== expect_err) begin
+      fail($sformatf("read %h: PSLVERR %b, expected %b", addr, err, expect_err));
+    end
+  endtask
+
+  task automatic reg_check(logic [17:0] addr, logic [31:0] expected, logic [31:0] mask = '1);
+    logic [31:0] data;
+    reg_read(addr, data);
+    if (((data ^ expected) & mask) !== 32'h0) begin
+      fail($sformatf("read %h = %h, expected %h (mask %h)", addr, data, expected, mask));
+    end
+  endtask
+
+  // Table write with the bank rules and the model
+  task automatic table_access(bit write, logic [17:0] addr, logic [31:0] data, logic [3:0] strb);
+    int table_id, bank;
+    bit mapped, is_ram;
+    logic [31:0] rdata, expected, known;
+    logic err;
+    bit   expect_err;
+    classify(addr, table_id, bank, mapped, is_ram);
+    expect_err = !mapped || (write && !table_write_allowed(table_id, bank));
+    expected   = table_read(addr, known);
+    apb(write, addr, data, strb, rdata, err);
+    if (err !== expect_err) begin
+      fail($sformatf(
+           "table %s %h: PSLVERR %b, expected %b (active %b pending %b)",
+           write ? "write" : "read",
+           addr,
+           err,
+           expect_err,
+           model_active,
+           model_pending
+           ));
+    end
+    if (!expect_err && write) table_write(addr, data, strb);
+    if (!expect_err && !write && (((rdata ^ expected) & known) !== 0)) begin
+      fail($sformatf("table read %h = %h, expected %h", addr, rdata, expected));
+    end
+    if (expect_err && !write && (rdata !== 0)) fail("error read returned data");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Delay engine and sequencer port models
+  // --------------------------------------------------------------------------
+  bit              traffic_on = 1'b0;
+  bit              hold_sequencer = 1'b0;
+  int              lt_checks = 0;
+  int              geo_checks = 0;
+  int              seq_checks = 0;
+  int              lt_stalls = 0;
+  logic     [63:0] lt_expected;
+  logic     [63:0] lt_expected_known;
+  element_t        geo_expected;
+  logic     [ 3:0] geo_expected_known;
+  logic     [63:0] seq_expected          [2];
+  logic     [63:0] seq_expected_known    [2];
+  bit              lt_pending = 1'b0;
+  bit              geo_pending = 1'b0;
+  bit              seq_pending = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !traffic_on) begin
+      lt_req     <= 1'b0;
+      geo_req    <= 1'b0;
+      seq_lt_req <= hold_sequencer;
+    end else begin
+      if (!lt_req || lt_gnt) begin
+        lt_req   <= ($urandom_range(0, 99) < 40);
+        lt_bank  <= 1'($urandom);
+        lt_index <= line_index_t'($urandom_range(0, 7));
+        lt_word  <= 4'($urandom);
+      end
+      geo_req      <= ($urandom_range(0, 99) < 30);
+      geo_bank     <= 1'($urandom);
+      geo_element  <= ELEMENT_W'($urandom_range(0, 15));
+      seq_lt_req   <= ($urandom_range(0, 99) < 10);
+      seq_lt_index <= line_index_t'($urandom_range(0, 7));
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (lt_pending) begin
+        if (!lt_rvalid) fail("line-table read without rvalid");
+        else if (((lt_rdata ^ lt_expected) & lt_expected_known) !== 0) begin
+          fail($sformatf("delay line read %h, expected %h", lt_rdata, lt_expected));
+        end
+        lt_checks++;
+      end
+      if (geo_pending) begin
+        if (!geo_rvalid) fail("geometry read without rvalid");
+        if (geo_expected_known[0] && (geo_rdata.position.x !== geo_expected.position.x))
+          fail("geometry x mismatch");
+        if (geo_expected_known[1] && (geo_rdata.position.z !== geo_expected.position.z))
+          fail("geometry z mismatch");
+        if (geo_expected_known[2] && ({geo_rdata.normal_cos, geo_rdata.normal_sin}
+                                      !== {geo_expected.normal_cos, geo_expected.normal_sin}))
+          fail("geometry normal mismatch");
+        if (geo_expected_known[3] && (geo_rdata.dead !== geo_expected.dead))
+          fail("geometry dead mismatch");
+        geo_checks++;
+      end
+      if (seq_pending) begin
+        for (int b = 0; b < 2; b++) begin
+          if (((seq_lt_rdata[b] ^ seq_expected[b]) & seq_expected_known[b]) !== 0) begin
+            fail($sformatf(
+                 "sequencer word 0 bank %0d = %h, expected %h", b, seq_lt_rdata[b], seq_expected[b]
+                 ));
+          end
+        end
+        seq_checks++;
+      end
+      if (seq_entry0 !== {entry0_model[1], entry0_model[0]}) fail("entry-0 mirror differs");
+      if (lt_req && seq_lt_req && lt_gnt) fail("delay engine granted over the sequencer");
+      if (lt_req && !lt_gnt) lt_stalls++;
+      if (geo_req && !geo_gnt) fail("geometry request not granted");
+      lt_pending  = lt_req && lt_gnt;
+      geo_pending = geo_req && geo_gnt;
+      seq_pending = seq_lt_req;
+      if (lt_pending) begin
+        lt_expected       = lt_model[lt_bank][lt_index][lt_word];
+        lt_expected_known = lt_known[lt_bank][lt_index][lt_word];
+      end
+      if (geo_pending) begin
+        geo_expected.position.x = geo_x[geo_bank][geo_element];
+        geo_expected.position.z = geo_z[geo_bank][geo_element];
+        {geo_expected.normal_cos, geo_expected.normal_sin} = geo_normal[geo_bank][geo_element];
+        geo_expected.dead = geo_dead[geo_bank][geo_element];
+        geo_expected_known = geo_known[geo_bank][geo_element];
+      end
+      if (seq_pending) begin
+        for (int b = 0; b < 2; b++) begin
+          seq_expected[b]       = lt_model[b][seq_lt_index][0];
+          seq_expected_known[b] = lt_known[b][seq_lt_index][0];
+        end
+      end
+    end else begin
+      lt_pending  = 1'b0;
+      geo_pending = 1'b0;
+      seq_pending = 1'b0;
+    end
+  end
+
+  // Exported flop tables against the model
+  task automatic check_flop_tables();
+    @(negedge clk);
+    foreach (flop_model[key]) begin
+      int bank;
+      int width;
+      logic [31:0] value;
+      logic [31:0] exported;
+      logic [10:0] off;
+      width = field_width(key);
+      value = flop_model[key];
+      if (key[17:10] == 8'h88) begin
+        bank = key[9];
+        exported = 32'(apod_table[bank][key[8:2]]);
+      end else begin
+        bank = key[11];
+        off  = key[10:0];
+        if (off < 11'h080) exported = 32'(filter_bank[bank].fir[off[6:2]]);
+        else if (off < 11'h180) exported = 32'(filter_bank[bank].gain[off[8:2]-32]);
+        else if (off == 11'h180) exported = 32'(filter_bank[bank].gain_shift);
+        else begin
+          case (off[3:2])
+            2'd0: exported = 32'(filter_bank[bank].nco[off[8:7]][off[6:4]].start_sample);
+            2'd1: exported = 32'(filter_bank[bank].nco[off[8:7]][off[6:4]].freq);
+            default: exported = 32'(filter_bank[bank].nco[off[8:7]][off[6:4]].slope);
+          endcase
+        end
+      end
+      if (width < 0) width = -width;
+      if ((exported ^ value) & flop_known[key] & ((32'h1 << width) - 1)) begin
+        fail($sformatf("exported table field %h = %h, expected %h", key, exported, value));
+      end
+    end
+    for (int b = 0; b < 2; b++) begin
+      if (geo_scale[b] !== scale_model[b]) fail("exported scale differs");
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Side inputs
+  // --------------------------------------------------------------------------
+  task automatic idle_inputs();
+    desc_event    <= '0;
+    swap_apply    <= '0;
+    early_trigger <= 1'b0;
+    trigger_lost  <= 1'b0;
+  endtask
+
+  always @(posedge clk) sample_count <= rst_n ? sample_count + 1 : 32'h0;
+
+  task automatic set_in_use(logic [NUM_TABLES-1:0][1:0] in_use);
+    line_ctx_t [LINE_TAGS-1:0] ctx;
+    logic [LINE_TAGS-1:0] busy;
+    ctx  = '0;
+    busy = '0;
+    // One tag per bank that must read as in use
+    for (int t = 0; t < NUM_TABLES; t++) begin
+      for (int k = 0; k < 2; k++) begin
+        if (in_use[t][k]) begin
+          busy[2*t+k] = 1'b1;
+          for (int u = 0; u < NUM_TABLES; u++) begin
+            ctx[2*t+k].banks[u] = (u == t) ? 1'(k) : 1'(model_active[u]);
+          end
+        end
+      end
+    end
+    // Tags of the active banks keep the other tables honest
+    for (int t = 0; t < NUM_TABLES; t++) begin
+      for (int k = 0; k < 2; k++) begin
+        model_in_use[t][k] = 1'b0;
+        for (int g = 0; g < LINE_TAGS; g++) begin
+          if (busy[g] && (ctx[g].banks[t] == 1'(k))) model_in_use[t][k] = 1'b1;
+        end
+      end
+    end
+    tag_busy <= busy;
+    line_ctx <= ctx;
+    repeat (3) @(posedge clk);
+  endtask
+
+  // Swap request through the register with the model
+  task automatic request_swap(bank_set_t line_mask, bank_set_t frame_mask);
+    bank_set_t request;
+    bit expect_err;
+    request    = line_mask | frame_mask;
+    expect_err = (request & model_pending) != 0;
+    reg_write(18'h00020, {24'h0, frame_mask, line_mask}, expect_err);
+    if (!expect_err) begin
+      if (!model_enable) model_active = model_active ^ request;
+      else begin
+        model_pending = model_pending | request;
+        model_frame   = (model_frame & ~request) | frame_mask;
+      end
+    end
+  endtask
+
+  task automatic check_banks();
+    logic [31:0] data;
+    reg_read(18'h00024, data);
+    if (data[3:0] !== model_active)
+      fail($sformatf("BANKS active %b, model %b", data[3:0], model_active));
+    if (bank_active !== model_active) fail("bank_active output differs");
+    if (swap_pending !== model_pending) fail("swap_pending output differs");
+    if ((swap_frame & swap_pending) !== (model_frame & model_pending)) fail("swap_frame differs");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Random table address
+  // --------------------------------------------------------------------------
+  function automatic logic [17:0] random_table_address();
+    int pick = $urandom_range(0, 99);
+    int bank = $urandom_range(0, 1);
+    if (pick < 30) begin
+      return 18'h10000 + 18'(bank * 18'h8000) + 18'($urandom_range(0, 7) * 128) +
+          18'($urandom_range(0, 31) * 4);
+    end else if (pick < 50) begin
+      if ($urandom_range(0, 9) == 0) return 18'h20000 + 18'(bank * 18'h1000);
+      return 18'h20000 + 18'(bank * 18'h1000) + 18'h10 + 18'($urandom_range(
+          0, 15
+      ) * 16) + 18'($urandom_range(
+          0, 3
+      ) * 4);
+    end else if (pick < 65) begin
+      return 18'h22000 + 18'(bank * 18'h200) + 18'($urandom_range(0, 127) * 4);
+    end else begin
+      int kind = $urandom_range(0, 3);
+      logic [17:0] base = 18'h24000 + 18'(bank * 18'h800);
+      case (kind)
+        0: return base + 18'($urandom_range(0, 31) * 4);
+        1: return base + 18'h80 + 18'($urandom_range(0, 63) * 4);
+        2: return base + 18'h180;
+        default:
+        return base + 18'h200 + 18'($urandom_range(
+            0, 3
+        ) * 18'h80) + 18'($urandom_range(
+            0, 7
+        ) * 16) + 18'($urandom_range(
+            0, 2
+        ) * 4);
+      endcase
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Test sequence
+  // --------------------------------------------------------------------------
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    run_test();
+  end
+
+  task automatic run_test();
+    logic [31:0] data;
+    logic [17:0] unmapped[] = '{
+        18'h0001C,
+        18'h00200,
+        18'h00FFC,
+        18'h01000,
+        18'h0F000,
+        18'h20004,
+        18'h2000C,
+        18'h20C10,
+        18'h21C10,
+        18'h22400,
+        18'h23000,
+        18'h24184,
+        18'h2420C,
+        18'h24400,
+        18'h24C00,
+        18'h25000,
+        18'h30000,
+        18'h3FFFC
+    };
+
+    rst_n         = 1'b0;
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = '0;
+    pwdata        = '0;
+    pstrb         = '0;
+    tag_busy      = '0;
+    line_ctx      = '0;
+    sample_count  = '0;
+    walk_pos      = 8'h5A;
+    queue_count   = 3'd0;
+    options       = 3'b111;
+    lt_req        = 1'b0;
+    geo_req       = 1'b0;
+    seq_lt_req    = 1'b0;
+    lt_bank       = 1'b0;
+    lt_index      = '0;
+    lt_word       = '0;
+    geo_bank      = 1'b0;
+    geo_element   = '0;
+    seq_lt_index  = '0;
+    model_active  = '0;
+    model_pending = '0;
+    model_frame   = '0;
+    model_enable  = 1'b0;
+    model_in_use  = '0;
+    entry0_model  = '{default: '0};
+    scale_model   = '{default: '0};
+    foreach (lt_known[b, i, w]) lt_known[b][i][w] = '0;
+    foreach (geo_known[b, e]) geo_known[b][e] = '0;
+    idle_inputs();
+    repeat (4) @(posedge clk);
+
+    // Access in the first cycle after reset
+    rst_n <= 1'b1;
+    reg_check(18'h00000, 32'h4D42_4601);
+
+    // Reset values
+    foreach (reg_table[i]) begin
+      if (reg_table[i].name == "SAMPLE_COUNT") continue;
+      if (reg_table[i].name == "WALK_POS") begin
+        reg_check(reg_table[i].addr, 32'h5A);
+        continue;
+      end
+      reg_check(reg_table[i].addr, reg_table[i].reset);
+    end
+    check_banks();
+
+    // Access types
+    foreach (reg_table[i]) begin
+      logic [31:0] value = $urandom;
+      logic [31:0] previous;
+      case (reg_table[i].access)
+        ACC_RO: begin
+          reg_read(reg_table[i].addr, previous);
+          reg_write(reg_table[i].addr, value, 1'b1);
+          if (reg_table[i].name != "SAMPLE_COUNT") reg_check(reg_table[i].addr, previous);
+        end
+        ACC_RW: begin
+          if (reg_table[i].name == "CTRL") continue;
+          reg_write(reg_table[i].addr, value);
+          reg_check(reg_table[i].addr, value & reg_table[i].bits);
+          reg_write(reg_table[i].addr, ~value, 1'b0, 4'b0101);
+          reg_check(reg_table[i].addr,
+                    ((value & ~32'h00FF00FF) | (~value & 32'h00FF00FF)) & reg_table[i].bits);
+        end
+        ACC_RW_IDLE: begin
+          reg_write(reg_table[i].addr, value);
+          reg_check(reg_table[i].addr, value & reg_table[i].bits);
+          reg_write(18'h00008, 32'h1);
+          reg_write(reg_table[i].addr, ~value, 1'b1);
+          reg_check(reg_table[i].addr, value & reg_table[i].bits);
+          reg_write(18'h00008, 32'h0);
+          reg_write(reg_table[i].addr, reg_table[i].reset);
+        end
+        default: begin
+        end
+      endcase
+    end
+    reg_write(18'h00050, 32'h0);
+    reg_write(18'h00054, 32'h0);
+
+    // SAMPLE_COUNT follows the time base
+    begin
+      logic [31:0] first, second;
+      reg_read(18'h00058, first);
+      reg_read(18'h00058, second);
+      if ((second - first) != 3) fail($sformatf("sample counter step %0d", second - first));
+    end
+
+    // FRAME_LEN, SLOT_COUNT values and the enable lock
+    reg_write(18'h00028, 32'h0, 1'b1);
+    reg_write(18'h00028, 32'h101, 1'b1);
+    reg_write(18'h00028, 32'h100);
+    reg_check(18'h00028, 32'h100);
+    reg_write(18'h00048, 32'h0, 1'b1);
+    reg_write(18'h00048, 32'h10);
+    reg_check(18'h00048, 32'h10);
+    if (cfg.slot_count !== 16'h10 || cfg.frame_length !== 9'h100) fail("cfg export");
+    reg_write(18'h00008, 32'h1);
+    model_enable = 1'b1;
+    @(negedge clk);
+    if (!cfg.enable) fail("enable not exported");
+    @(posedge clk);
+    reg_write(18'h00028, 32'h4, 1'b1);
+    reg_write(18'h0002C, 32'h3, 1'b1);
+    reg_write(18'h00008, 32'h0);
+    model_enable = 1'b0;
+    reg_write(18'h00028, 32'h4);
+    fork
+      begin
+        reg_write(18'h0002C, 32'h3);
+      end
+      begin
+        bit seen = 1'b0;
+        repeat (6) begin
+          @(negedge clk);
+          #2;
+          if (walk_we) begin
+            seen = 1'b1;
+            if (walk_wdata !== 8'h03) fail("walk position data");
+          end
+        end
+        if (!seen) fail("walk position write not passed on");
+      end
+    join
+
+    // Unmapped addresses
+    foreach (unmapped[i]) begin
+      logic [17:0] addr;
+      addr = unmapped[i];
+      reg_write(addr, 32'hFFFF_FFFF, 1'b1);
+      reg_read(addr, data, 1'b1);
+      if (data !== 0) fail("unmapped read returned data");
+    end
+
+    // Sticky events, W1C, set wins over clear, interrupt
+    reg_write(18'h00014, 32'h0003_FFFF);
+    @(posedge clk);
+    desc_event <= '{
+        valid: 1'b1,
+        cause: DROP_WINDOW,
+        desc_error: 1'b1,
+        flags: '{
+            filter_saturated: 1'b1,
+            compound_saturated: 1'b0,
+            overrange: 1'b1,
+            early_trigger: 1'b0
+        }
+    };
+    early_trigger <= 1'b1;
+    @(posedge clk);
+    desc_event <= '{valid: 1'b1, cause: DROP_NONE, desc_error: 1'b0, flags: '0};
+    early_trigger <= 1'b0;
+    trigger_lost <= 1'b1;
+    @(posedge clk);
+    idle_inputs();
+    @(posedge clk);
+    @(posedge clk);
+    reg_check(18'h00010,
+              32'h0000_0001 | (1 << 5) | (1 << 11) | (1 << 12) | (1 << 13) | (1 << 14) | (1 << 15));
+    reg_check(18'h00050, 32'h1);
+    reg_check(18'h00054, 32'h1);
+    if (!irq) fail("interrupt not raised");
+    reg_write(18'h00010, 32'h0000_0021);
+    reg_check(18'h00010, (1 << 11) | (1 << 12) | (1 << 13) | (1 << 14) | (1 << 15));
+    reg_write(18'h00014, 32'h0000_0800);
+    reg_check(18'h00018, 32'h0000_0800);
+    reg_write(18'h00010, 32'h0000_0800);
+    @(posedge clk);
+    @(negedge clk);
+    if (irq) fail("interrupt still raised after clear");
+    // A set in the cycle of the clear wins
+    fork
+      reg_write(18'h00010, 32'h0000_F000);
+      begin
+        do begin
+          @(negedge clk);
+          #2;
+        end while (!(psel && penable));
+        desc_event = '{
+            valid: 1'b1,
+            cause: DROP_NONE,
+            desc_error: 1'b0,
+            flags: '{
+                filter_saturated: 1'b0,
+                compound_saturated: 1'b0,
+                overrange: 1'b1,
+                early_trigger: 1'b0
+            }
+        };
+        @(posedge clk);
+        desc_event <= '0;
+      end
+    join
+    reg_check(18'h00010, 32'h0000_4001, 32'h0000_F001);
+    reg_write(18'h00010, 32'h0003_FFFF);
+    reg_check(18'h00010, 32'h0);
+    // Counter write wins over a count in the same cycle
+    fork
+      reg_write(18'h00050, 32'h0000_1000);
+      begin
+        do begin
+          @(negedge clk);
+          #2;
+        end while (!(psel && penable));
+        desc_event = '{valid: 1'b1, cause: DROP_NONE, desc_error: 1'b0, flags: '0};
+        @(posedge clk);
+        desc_event <= '0;
+      end
+    join
+    reg_check(18'h00050, 32'h0000_1000);
+
+    // Swaps while disabled take effect at once
+    check_banks();
+    request_swap(4'b0101, 4'b0000);
+    check_banks();
+    request_swap(4'b0000, 4'b1010);
+    check_banks();
+    reg_check(18'h00010, 32'h1 << 17, 32'h1 << 17);
+    reg_write(18'h00010, 32'h1 << 17);
+
+    // Swaps while enabled wait for the sequencer
+    reg_write(18'h00008, 32'h1);
+    model_enable = 1'b1;
+    request_swap(4'b0011, 4'b0100);
+    check_banks();
+    request_swap(4'b0001, 4'b0000);
+    check_banks();
+    request_swap(4'b1000, 4'b0000);
+    check_banks();
+    @(posedge clk);
+    swap_apply <= 4'b0110;
+    @(posedge clk);
+    swap_apply <= 4'b0000;
+    model_active  = model_active ^ 4'b0110;
+    model_pending = model_pending & ~4'b0110;
+    check_banks();
+    // Disabling applies what is pending
+    reg_write(18'h00008, 32'h0);
+    model_enable  = 1'b0;
+    model_active  = model_active ^ model_pending;
+    model_pending = '0;
+    @(posedge clk);
+    check_banks();
+    reg_write(18'h00010, 32'h1 << 17);
+
+    // Bank write protection for every table: active, shadow, pending, in use
+    for (int t = 0; t < NUM_TABLES; t++) begin
+      logic [17:0] base[2];
+      case (t)
+        0: begin
+          base[0] = 18'h10008;
+          base[1] = 18'h18008;
+        end
+        1: begin
+          base[0] = 18'h20010;
+          base[1] = 18'h21010;
+        end
+        2: begin
+          base[0] = 18'h22004;
+          base[1] = 18'h22204;
+        end
+        default: begin
+          base[0] = 18'h24004;
+          base[1] = 18'h24804;
+        end
+      endcase
+      for (int k = 0; k < 2; k++) table_access(1'b1, base[k], $urandom, 4'hF);
+      reg_write(18'h00008, 32'h1);
+      model_enable = 1'b1;
+      request_swap(bank_set_t'(1 << t), '0);
+      for (int k = 0; k < 2; k++) table_access(1'b1, base[k], $urandom, 4'hF);
+      reg_write(18'h00008, 32'h0);
+      model_enable  = 1'b0;
+      model_active  = model_active ^ model_pending;
+      model_pending = '0;
+      @(posedge clk);
+      begin
+        logic [NUM_TABLES-1:0][1:0] use_mask;
+        use_mask = '0;
+        use_mask[t][!model_active[t]] = 1'b1;
+        set_in_use(use_mask);
+      end
+      check_banks();
+      begin
+        logic [31:0] banks_reg;
+        reg_read(18'h00024, banks_reg);
+        if (banks_reg[8+t+4*(!model_active[t])] !== 1'b1) fail("BANKS in-use bit");
+      end
+      for (int k = 0; k < 2; k++) table_access(1'b1, base[k], $urandom, 4'hF);
+      set_in_use('0);
+      for (int k = 0; k < 2; k++) table_access(1'b1, base[k], $urandom, 4'hF);
+      for (int k = 0; k < 2; k++) table_access(1'b0, base[k], 0, 4'h0);
+    end
+
+    // Random table traffic with the hardware ports busy
+    traffic_on = 1'b1;
+    for (int n = 0; n < RANDOM_OPS; n++) begin
+      int pick = $urandom_range(0, 99);
+      if (pick < 4) begin
+        bank_set_t line_mask = bank_set_t'($urandom) & ~model_pending;
+        if (model_enable && (model_pending != 0) && ($urandom_range(0, 1) == 0)) begin
+          bank_set_t apply = model_pending & bank_set_t'($urandom);
+          @(posedge clk);
+          swap_apply <= apply;
+          @(posedge clk);
+          swap_apply <= '0;
+          model_active  = model_active ^ apply;
+          model_pending = model_pending & ~apply;
+        end else begin
+          request_swap(line_mask, '0);
+        end
+      end else if (pick < 6) begin
+        bit enable = $urandom_range(0, 1);
+        reg_write(18'h00008, 32'(enable));
+        model_enable = enable;
+        if (!enable) begin
+          model_active  = model_active ^ model_pending;
+          model_pending = '0;
+        end
+      end else if (pick < 8) begin
+        logic [NUM_TABLES-1:0][1:0] use_mask;
+        use_mask = '0;
+        if ($urandom_range(0, 1)) use_mask[$urandom_range(0, 3)][$urandom_range(0, 1)] = 1'b1;
+        set_in_use(use_mask);
+      end else begin
+        logic [17:0] addr = random_table_address();
+        bit write = ($urandom_range(0, 99) < 60);
+        logic [3:0] strb = ($urandom_range(0, 3) == 0) ? 4'($urandom) : 4'hF;
+        table_access(write, addr, $urandom, strb);
+      end
+      if ((n % 200) == 0) begin
+        check_flop_tables();
+        check_banks();
+      end
+    end
+    check_flop_tables();
+
+    // Reset in the middle of a waiting transfer, then an access at once
+    @(posedge clk);
+    traffic_on = 1'b0;
+    hold_sequencer = 1'b1;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = 18'h10000;
+    @(negedge clk);
+    penable = 1'b1;
+    repeat (3) begin
+      #1;
+      if (pready) fail("line-table read completed while the sequencer held the port");
+      @(negedge clk);
+    end
+    // A register write held on the bus during reset must not be taken
+    rst_n = 1'b0;
+    pwrite = 1'b1;
+    paddr = 18'h00008;
+    pwdata = 32'h1;
+    pstrb = 4'hF;
+    hold_sequencer = 1'b0;
+    repeat (3) begin
+      @(negedge clk);
+      #1;
+      if (pready || pslverr || irq || cfg.enable) fail("transfer taken during reset");
+    end
+    psel    = 1'b0;
+    penable = 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    model_active  = '0;
+    model_pending = '0;
+    model_enable  = 1'b0;
+    entry0_model  = '{default: '0};
+    scale_model   = '{default: '0};
+    reg_check(18'h00008, 32'h0);
+    reg_check(18'h00010, 32'h0);
+    check_banks();
+    reg_check(18'h00028, 32'h1);
+    table_access(1'b1, 18'h18000, 32'h1234_5678, 4'hF);
+    table_access(1'b0, 18'h18000, 0, 4'h0);
+
+    $display("INFO tb_mbf_regs line reads %0d geometry reads %0d word-0 reads %0d stalls %0d",
+             lt_checks, geo_checks, seq_checks, lt_stalls);
+    $display("INFO tb_mbf_regs APB wait states 0:%0d 1:%0d 2:%0d 3:%0d 4+:%0d", wait_histogram[0],
+             wait_histogram[1], wait_histogram[2], wait_histogram[3], wait_histogram[4]);
+    if (wait_histogram[2] + wait_histogram[3] + wait_histogram[4] == 0) begin
+      fail("no transfer waited for a busy memory port");
+    end
+    if (lt_checks < 100 || geo_checks < 100 || seq_checks < 50) fail("too few port reads");
+    if (errors != 0) begin
+      $display("FAIL tb_mbf_regs %0d errors", errors);
+      $fatal(1, "tb_mbf_regs failed");
+    end
+    $display("PASS tb_mbf_regs");
+    $finish;
+  endtask
+
+endmodule

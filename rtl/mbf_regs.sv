@@ -1,0 +1,638 @@
+// ============================================================================
+// mbf_regs.sv : APB4 register file, table banks and status
+// ============================================================================
+
+module mbf_regs
+  import mbf_pkg::*;
+(
+    input  logic                                            i_clk,
+    input  logic                                            i_rst_n,
+    // APB4 slave
+    input  logic                                            i_psel,
+    input  logic                                            i_penable,
+    input  logic                                            i_pwrite,
+    input  logic         [APB_ADDR_W-1:0]                   i_paddr,
+    input  logic         [APB_DATA_W-1:0]                   i_pwdata,
+    input  logic         [           3:0]                   i_pstrb,
+    input  logic         [           2:0]                   i_pprot,
+    output logic         [APB_DATA_W-1:0]                   o_prdata,
+    output logic                                            o_pready,
+    output logic                                            o_pslverr,
+    output logic                                            o_irq,
+    // Static settings
+    output regs_cfg_t                                       o_cfg,
+    // Delay engine line-table port
+    input  logic                                            i_lt_req,
+    input  logic                                            i_lt_bank,
+    input  line_index_t                                     i_lt_index,
+    input  logic         [           3:0]                   i_lt_word,
+    output logic                                            o_lt_gnt,
+    output logic                                            o_lt_rvalid,
+    output logic         [          63:0]                   o_lt_rdata,
+    // Delay engine geometry port
+    input  logic                                            i_geo_req,
+    input  logic                                            i_geo_bank,
+    input  logic         [ ELEMENT_W-1:0]                   i_geo_element,
+    output logic                                            o_geo_gnt,
+    output logic                                            o_geo_rvalid,
+    output element_t                                        o_geo_rdata,
+    output scale_t       [           1:0]                   o_geo_scale,
+    // Flop tables
+    output apod_weight_t [           1:0][APOD_ENTRIES-1:0] o_apod_table,
+    output filter_bank_t [           1:0]                   o_filter_bank,
+    // Descriptor outcomes from the DMA
+    input  desc_event_t                                     i_desc_event,
+    // Line contexts, for the banks in use
+    input  logic         [ LINE_TAGS-1:0]                   i_tag_busy,
+    input  line_ctx_t    [ LINE_TAGS-1:0]                   i_line_ctx,
+    input  timestamp_t                                      i_sample_count,
+    // Sequencer
+    input  logic                                            i_seq_lt_req,
+    input  line_index_t                                     i_seq_lt_index,
+    output logic         [           1:0][            63:0] o_seq_lt_rdata,
+    output logic                                            o_seq_lt_written,
+    output logic         [           1:0][            63:0] o_seq_entry0,
+    output bank_set_t                                       o_bank_active,
+    output bank_set_t                                       o_swap_pending,
+    output bank_set_t                                       o_swap_frame,
+    input  bank_set_t                                       i_swap_apply,
+    output logic                                            o_walk_we,
+    output line_index_t                                     o_walk_wdata,
+    input  line_index_t                                     i_walk_pos,
+    input  logic                                            i_early_trigger,
+    input  logic                                            i_trigger_lost,
+    input  logic         [           2:0]                   i_queue_count,
+    input  logic         [           2:0]                   i_options
+);
+
+  // --------------------------------------------------------------------------
+  // Register offsets
+  // --------------------------------------------------------------------------
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_FEATURES = 12'h004;
+  localparam logic [11:0] REG_CTRL = 12'h008;
+  localparam logic [11:0] REG_STATUS = 12'h00C;
+  localparam logic [11:0] REG_EVENTS = 12'h010;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h014;
+  localparam logic [11:0] REG_IRQ_PENDING = 12'h018;
+  localparam logic [11:0] REG_SWAP = 12'h020;
+  localparam logic [11:0] REG_BANKS = 12'h024;
+  localparam logic [11:0] REG_FRAME_LEN = 12'h028;
+  localparam logic [11:0] REG_WALK_POS = 12'h02C;
+  localparam logic [11:0] REG_COND = 12'h030;
+  localparam logic [11:0] REG_RING_BASE = 12'h040;
+  localparam logic [11:0] REG_SLOT_STRIDE = 12'h044;
+  localparam logic [11:0] REG_SLOT_COUNT = 12'h048;
+  localparam logic [11:0] REG_DESC_BASE = 12'h04C;
+  localparam logic [11:0] REG_LINE_COUNT = 12'h050;
+  localparam logic [11:0] REG_DROP_COUNT = 12'h054;
+  localparam logic [11:0] REG_SAMPLE_COUNT = 12'h058;
+  localparam logic [11:0] REG_DEAD_LO = 12'h060;
+  localparam logic [11:0] REG_DEAD_HI = 12'h064;
+  localparam logic [11:0] REG_LANE_MAP = 12'h100;
+
+  localparam logic [31:0] BLOCK_ID = 32'h4D42_4601;
+  localparam int LANE_WORDS = NUM_CHANNELS / 4;
+
+  // Event bits, drop cause n sets bit n and a complete line sets bit 0
+  localparam int EVENT_W = 18;
+  localparam int EV_DESC_ERROR = 11;
+  localparam int EV_EARLY_TRIGGER = 12;
+  localparam int EV_TRIGGER_LOST = 13;
+  localparam int EV_OVERRANGE = 14;
+  localparam int EV_FILTER_SAT = 15;
+  localparam int EV_COMPOUND_SAT = 16;
+  localparam int EV_SWAP_DONE = 17;
+
+  // --------------------------------------------------------------------------
+  // Address decode
+  // --------------------------------------------------------------------------
+  logic        access;
+  logic        in_csr;
+  logic        in_line;
+  logic        in_geo;
+  logic        in_apod;
+  logic        in_filter;
+  logic [11:0] csr_offset;
+  logic [ 7:0] geo_slot;
+  logic        geo_scale_hit;
+  logic        geo_element_hit;
+  logic        in_ram;
+  logic        in_table;
+  logic [ 1:0] table_id;
+  logic        table_bank;
+  logic        coef_mapped;
+  logic        csr_mapped;
+  logic        mapped;
+
+  // No transfer is accepted while the block is in reset
+  assign access          = i_psel && i_penable && i_rst_n;
+  assign in_csr          = (i_paddr[17:12] == 6'h00);
+  assign in_line         = (i_paddr[17:16] == 2'b01);
+  assign in_geo          = (i_paddr[17:13] == 5'b10000);
+  assign in_apod         = (i_paddr[17:10] == 8'h88);
+  assign in_filter       = (i_paddr[17:12] == 6'h24);
+  assign csr_offset      = {i_paddr[11:2], 2'b00};
+
+  assign geo_slot        = i_paddr[11:4];
+  assign geo_scale_hit   = in_geo && (geo_slot == 8'd0) && (i_paddr[3:2] == 2'd0);
+  assign geo_element_hit = in_geo && (geo_slot != 8'd0) && (geo_slot <= 8'(NUM_ELEMENTS));
+  assign in_ram          = in_line || geo_element_hit;
+  assign in_table        = in_line || in_geo || in_apod || in_filter;
+
+  always_comb begin
+    table_id   = 2'(TABLE_LINE);
+    table_bank = i_paddr[15];
+    if (in_geo) begin
+      table_id   = 2'(TABLE_GEOM);
+      table_bank = i_paddr[12];
+    end else if (in_apod) begin
+      table_id   = 2'(TABLE_APOD);
+      table_bank = i_paddr[9];
+    end else if (in_filter) begin
+      table_id   = 2'(TABLE_FILT);
+      table_bank = i_paddr[11];
+    end
+  end
+
+  always_comb begin
+    case (csr_offset)
+      REG_ID, REG_FEATURES, REG_CTRL, REG_STATUS, REG_EVENTS, REG_IRQ_ENABLE,
+      REG_IRQ_PENDING, REG_SWAP, REG_BANKS, REG_FRAME_LEN, REG_WALK_POS, REG_COND,
+      REG_RING_BASE, REG_SLOT_STRIDE, REG_SLOT_COUNT, REG_DESC_BASE, REG_LINE_COUNT,
+      REG_DROP_COUNT, REG_SAMPLE_COUNT, REG_DEAD_LO, REG_DEAD_HI:
+      csr_mapped = 1'b1;
+      default:
+      csr_mapped = (csr_offset >= REG_LANE_MAP)
+          && (csr_offset < REG_LANE_MAP + 12'(4 * LANE_WORDS));
+    endcase
+  end
+
+  assign mapped = (in_csr && csr_mapped) || in_line || geo_scale_hit || geo_element_hit
+      || in_apod || (in_filter && coef_mapped);
+
+  // --------------------------------------------------------------------------
+  // Control and status state
+  // --------------------------------------------------------------------------
+  logic                                        enable_r;
+  logic                                        hp_bypass_r;
+  logic      [             3:0]                hp_shift_r;
+  logic      [  LINE_INDEX_W:0]                frame_length_r;
+  logic      [            31:0]                ring_base_r;
+  logic      [            31:0]                slot_stride_r;
+  logic      [            15:0]                slot_count_r;
+  logic      [            31:0]                desc_base_r;
+  logic      [            31:0]                line_count_r;
+  logic      [            31:0]                drop_count_r;
+  logic      [NUM_CHANNELS-1:0]                dead_r;
+  logic      [NUM_CHANNELS-1:0][CHANNEL_W-1:0] lane_map_r;
+  logic      [     EVENT_W-1:0]                events_r;
+  logic      [     EVENT_W-1:0]                irq_enable_r;
+  bank_set_t                                   active_r;
+  bank_set_t                                   pending_r;
+  bank_set_t                                   frame_r;
+  logic      [  NUM_TABLES-1:0][          1:0] in_use_r;
+  scale_t    [             1:0]                scale_r;
+  logic      [  APB_DATA_W-1:0]                prdata_r;
+  logic                                        read_done_r;
+  logic                                        read_wait_r;
+  logic                                        irq_r;
+
+  // --------------------------------------------------------------------------
+  // Register read values
+  // --------------------------------------------------------------------------
+  logic      [            31:0]                byte_mask;
+  logic      [            31:0]                csr_rdata;
+  logic      [             4:0]                busy_tags;
+  logic      [             3:0]                lane_word;
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      byte_mask[b*8+:8] = {8{i_pstrb[b]}};
+    end
+  end
+
+  always_comb begin
+    busy_tags = '0;
+    for (int t = 0; t < LINE_TAGS; t++) begin
+      busy_tags = busy_tags + 5'(i_tag_busy[t]);
+    end
+  end
+
+  assign lane_word = 4'((csr_offset - REG_LANE_MAP) >> 2);
+
+  always_comb begin
+    csr_rdata = '0;
+    case (csr_offset)
+      REG_ID: csr_rdata = BLOCK_ID;
+      REG_FEATURES:
+      csr_rdata = {5'h0, i_options, 4'h0, 4'(NUM_BEAMS), 8'(NUM_ELEMENTS), 8'(NUM_CHANNELS)};
+      REG_CTRL: csr_rdata = {31'h0, enable_r};
+      REG_STATUS: csr_rdata = {23'h0, busy_tags, 1'b0, i_queue_count};
+      REG_EVENTS: csr_rdata = 32'(events_r);
+      REG_IRQ_ENABLE: csr_rdata = 32'(irq_enable_r);
+      REG_IRQ_PENDING: csr_rdata = 32'(events_r & irq_enable_r);
+      REG_SWAP: csr_rdata = {24'h0, frame_r & pending_r, pending_r};
+      REG_BANKS: begin
+        csr_rdata[3:0] = active_r;
+        for (int t = 0; t < NUM_TABLES; t++) begin
+          csr_rdata[8+t]  = in_use_r[t][0];
+          csr_rdata[12+t] = in_use_r[t][1];
+        end
+      end
+      REG_FRAME_LEN: csr_rdata = 32'(frame_length_r);
+      REG_WALK_POS: csr_rdata = 32'(i_walk_pos);
+      REG_COND: csr_rdata = {23'h0, hp_bypass_r, 4'h0, hp_shift_r};
+      REG_RING_BASE: csr_rdata = ring_base_r;
+      REG_SLOT_STRIDE: csr_rdata = slot_stride_r;
+      REG_SLOT_COUNT: csr_rdata = 32'(slot_count_r);
+      REG_DESC_BASE: csr_rdata = desc_base_r;
+      REG_LINE_COUNT: csr_rdata = line_count_r;
+      REG_DROP_COUNT: csr_rdata = drop_count_r;
+      REG_SAMPLE_COUNT: csr_rdata = i_sample_count;
+      REG_DEAD_LO: csr_rdata = dead_r[31:0];
+      REG_DEAD_HI: csr_rdata = dead_r[63:32];
+      default: begin
+        for (int j = 0; j < 4; j++) begin
+          csr_rdata[j*8+:8] = 8'(lane_map_r[{lane_word, 2'(j)}]);
+        end
+      end
+    endcase
+  end
+
+  // --------------------------------------------------------------------------
+  // Write checks
+  // --------------------------------------------------------------------------
+  logic      [31:0] merged;
+  logic             csr_read_only;
+  logic             csr_static;
+  logic             csr_bad_value;
+  bank_set_t        swap_line;
+  bank_set_t        swap_frame;
+  bank_set_t        swap_request;
+  logic             table_locked;
+  logic             write_error;
+  logic             error;
+
+  assign merged = (csr_rdata & ~byte_mask) | (i_pwdata & byte_mask);
+
+  assign csr_read_only = (csr_offset == REG_ID) || (csr_offset == REG_FEATURES)
+      || (csr_offset == REG_STATUS) || (csr_offset == REG_IRQ_PENDING)
+      || (csr_offset == REG_BANKS) || (csr_offset == REG_SAMPLE_COUNT);
+
+  // Settings that the running datapath depends on change only while disabled
+  assign csr_static = (csr_offset == REG_FRAME_LEN) || (csr_offset == REG_WALK_POS)
+      || (csr_offset == REG_RING_BASE) || (csr_offset == REG_SLOT_STRIDE)
+      || (csr_offset == REG_SLOT_COUNT) || (csr_offset == REG_DESC_BASE)
+      || (csr_offset == REG_DEAD_LO) || (csr_offset == REG_DEAD_HI)
+      || (csr_offset >= REG_LANE_MAP);
+
+  assign swap_line = i_pwdata[3:0] & {NUM_TABLES{i_pstrb[0]}};
+  assign swap_frame = i_pwdata[7:4] & {NUM_TABLES{i_pstrb[0]}};
+  assign swap_request = swap_line | swap_frame;
+
+  always_comb begin
+    csr_bad_value = 1'b0;
+    if (csr_offset == REG_FRAME_LEN) begin
+      csr_bad_value = (merged[LINE_INDEX_W:0] == '0)
+          || (merged[LINE_INDEX_W:0] > (LINE_INDEX_W + 1)'(LINE_ENTRIES))
+          || (merged[31:LINE_INDEX_W+1] != '0);
+    end else if (csr_offset == REG_SLOT_COUNT) begin
+      csr_bad_value = (merged[15:0] == '0);
+    end else if (csr_offset == REG_SWAP) begin
+      csr_bad_value = ((swap_request & pending_r) != '0);
+    end
+  end
+
+  // A shadow bank with a swap pending is locked as well, so that it cannot
+  // change between the swap request and the line that first captures it.
+  assign table_locked = (table_bank == active_r[table_id]) || pending_r[table_id]
+      || in_use_r[table_id][table_bank];
+
+  assign write_error = in_csr ? (csr_read_only || (csr_static && enable_r) || csr_bad_value)
+      : (in_table && table_locked);
+
+  assign error = !mapped || (i_pwrite && write_error);
+
+  // --------------------------------------------------------------------------
+  // Transfer control
+  // --------------------------------------------------------------------------
+  logic                  ram_req;
+  logic                  ram_gnt;
+  logic [APB_DATA_W-1:0] ram_rdata;
+  logic                  write_commit;
+  logic                  csr_write;
+  logic [APB_DATA_W-1:0] coef_rdata;
+  logic [APB_DATA_W-1:0] local_rdata;
+
+  assign ram_req = access && in_ram && !error && (i_pwrite || !(read_done_r || read_wait_r));
+  assign write_commit = access && i_pwrite && !error && !in_ram;
+  assign csr_write = write_commit && in_csr;
+
+  assign o_pready = access && (error || (i_pwrite ? (!in_ram || ram_gnt) : read_done_r));
+  assign o_pslverr = access && error;
+  assign o_prdata = (access && !i_pwrite && read_done_r && !error) ? prdata_r : '0;
+
+  always_comb begin
+    if (in_csr) begin
+      local_rdata = csr_rdata;
+    end else if (geo_scale_hit) begin
+      local_rdata = scale_r[i_paddr[12]];
+    end else begin
+      local_rdata = coef_rdata;
+    end
+  end
+
+  // Memory read data is registered before it drives PRDATA, because the
+  // macro output delay leaves too little of the cycle for the bus.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_done_r <= 1'b0;
+      read_wait_r <= 1'b0;
+      prdata_r    <= '0;
+    end else if (o_pready) begin
+      read_done_r <= 1'b0;
+    end else if (read_wait_r) begin
+      read_wait_r <= 1'b0;
+      read_done_r <= 1'b1;
+      prdata_r    <= ram_rdata;
+    end else if (access && !i_pwrite && !error && !read_done_r) begin
+      if (!in_ram) begin
+        read_done_r <= 1'b1;
+        prdata_r    <= local_rdata;
+      end else if (ram_gnt) begin
+        read_wait_r <= 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Control registers
+  // --------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r       <= 1'b0;
+      hp_bypass_r    <= 1'b1;
+      hp_shift_r     <= '0;
+      frame_length_r <= (LINE_INDEX_W + 1)'(1);
+      ring_base_r    <= '0;
+      slot_stride_r  <= '0;
+      slot_count_r   <= 16'd1;
+      desc_base_r    <= '0;
+      dead_r         <= '0;
+      irq_enable_r   <= '0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        lane_map_r[c] <= CHANNEL_W'(c);
+      end
+    end else if (csr_write) begin
+      case (csr_offset)
+        REG_CTRL:        enable_r <= merged[0];
+        REG_IRQ_ENABLE:  irq_enable_r <= merged[EVENT_W-1:0];
+        REG_FRAME_LEN:   frame_length_r <= merged[LINE_INDEX_W:0];
+        REG_COND: begin
+          hp_shift_r  <= merged[3:0];
+          hp_bypass_r <= merged[8];
+        end
+        REG_RING_BASE:   ring_base_r <= {merged[31:8], 8'h00};
+        REG_SLOT_STRIDE: slot_stride_r <= {merged[31:8], 8'h00};
+        REG_SLOT_COUNT:  slot_count_r <= merged[15:0];
+        REG_DESC_BASE:   desc_base_r <= {merged[31:4], 4'h0};
+        REG_DEAD_LO:     dead_r[31:0] <= merged;
+        REG_DEAD_HI:     dead_r[63:32] <= merged;
+        default: begin
+          if (csr_offset >= REG_LANE_MAP) begin
+            for (int j = 0; j < 4; j++) begin
+              lane_map_r[{lane_word, 2'(j)}] <= merged[j*8+:CHANNEL_W];
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  assign o_walk_we    = csr_write && (csr_offset == REG_WALK_POS);
+  assign o_walk_wdata = merged[LINE_INDEX_W-1:0];
+
+  // --------------------------------------------------------------------------
+  // Counters, a register write wins over a count
+  // --------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_count_r <= '0;
+      drop_count_r <= '0;
+    end else begin
+      if (csr_write && (csr_offset == REG_LINE_COUNT)) begin
+        line_count_r <= merged;
+      end else if (i_desc_event.valid && (i_desc_event.cause == DROP_NONE)) begin
+        line_count_r <= line_count_r + 1'b1;
+      end
+      if (csr_write && (csr_offset == REG_DROP_COUNT)) begin
+        drop_count_r <= merged;
+      end else if (i_desc_event.valid && (i_desc_event.cause != DROP_NONE)) begin
+        drop_count_r <= drop_count_r + 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Table banks
+  // --------------------------------------------------------------------------
+  logic      swap_write;
+  bank_set_t swap_apply;
+  bank_set_t swap_now;
+
+  assign swap_write = csr_write && (csr_offset == REG_SWAP);
+  assign swap_apply = pending_r & (i_swap_apply | {NUM_TABLES{!enable_r}});
+  assign swap_now   = (swap_write && !enable_r) ? swap_request : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r  <= '0;
+      pending_r <= '0;
+      frame_r   <= '0;
+    end else begin
+      active_r  <= active_r ^ swap_apply ^ swap_now;
+      pending_r <= (pending_r & ~swap_apply) | ((swap_write && enable_r) ? swap_request : '0);
+      if (swap_write && enable_r) begin
+        frame_r <= (frame_r & ~swap_request) | swap_frame;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_use_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TABLES; t++) begin
+        for (int k = 0; k < 2; k++) begin
+          in_use_r[t][k] <= 1'b0;
+          for (int g = 0; g < LINE_TAGS; g++) begin
+            if (i_tag_busy[g] && (i_line_ctx[g].banks[t] == 1'(k))) begin
+              in_use_r[t][k] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assign o_bank_active  = active_r;
+  assign o_swap_pending = pending_r;
+  assign o_swap_frame   = frame_r;
+
+  // --------------------------------------------------------------------------
+  // Sticky events and interrupt, a set wins over a clear
+  // --------------------------------------------------------------------------
+  logic [EVENT_W-1:0] event_set;
+  logic [EVENT_W-1:0] event_clear;
+
+  always_comb begin
+    event_set = '0;
+    if (i_desc_event.valid) begin
+      if (i_desc_event.cause <= DROP_COMPOUND) begin
+        event_set[5'(i_desc_event.cause)] = 1'b1;
+      end
+      event_set[EV_DESC_ERROR]    = i_desc_event.desc_error;
+      event_set[EV_OVERRANGE]     = i_desc_event.flags.overrange;
+      event_set[EV_FILTER_SAT]    = i_desc_event.flags.filter_saturated;
+      event_set[EV_COMPOUND_SAT]  = i_desc_event.flags.compound_saturated;
+      event_set[EV_EARLY_TRIGGER] = i_desc_event.flags.early_trigger;
+    end
+    event_set[EV_EARLY_TRIGGER] = event_set[EV_EARLY_TRIGGER] | i_early_trigger;
+    event_set[EV_TRIGGER_LOST]  = i_trigger_lost;
+    event_set[EV_SWAP_DONE]     = (swap_apply | swap_now) != '0;
+  end
+
+  assign event_clear = (csr_write && (csr_offset == REG_EVENTS))
+      ? (i_pwdata[EVENT_W-1:0] & byte_mask[EVENT_W-1:0]) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      events_r <= '0;
+      irq_r    <= 1'b0;
+    end else begin
+      events_r <= (events_r & ~event_clear) | event_set;
+      irq_r    <= (events_r & irq_enable_r) != '0;
+    end
+  end
+
+  assign o_irq = irq_r;
+
+  // --------------------------------------------------------------------------
+  // Geometry scale
+  // --------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scale_r <= '0;
+    end else if (write_commit && geo_scale_hit) begin
+      scale_r[i_paddr[12]] <= (scale_r[i_paddr[12]] & ~byte_mask) | (i_pwdata & byte_mask);
+    end
+  end
+
+  assign o_geo_scale = scale_r;
+
+  // --------------------------------------------------------------------------
+  // Table storage
+  // --------------------------------------------------------------------------
+  mbf_regs_ram u_ram (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_apb_req       (ram_req),
+      .i_apb_we        (i_pwrite),
+      .i_apb_geo       (in_geo),
+      .i_apb_word_addr (i_paddr[15:2]),
+      .i_apb_wdata     (i_pwdata),
+      .i_apb_strb      (i_pstrb),
+      .o_apb_gnt       (ram_gnt),
+      .o_apb_rdata     (ram_rdata),
+      .i_lt_req        (i_lt_req),
+      .i_lt_bank       (i_lt_bank),
+      .i_lt_index      (i_lt_index),
+      .i_lt_word       (i_lt_word),
+      .o_lt_gnt        (o_lt_gnt),
+      .o_lt_rvalid     (o_lt_rvalid),
+      .o_lt_rdata      (o_lt_rdata),
+      .i_geo_req       (i_geo_req),
+      .i_geo_bank      (i_geo_bank),
+      .i_geo_element   (i_geo_element),
+      .o_geo_gnt       (o_geo_gnt),
+      .o_geo_rvalid    (o_geo_rvalid),
+      .o_geo_rdata     (o_geo_rdata),
+      .i_seq_lt_req    (i_seq_lt_req),
+      .i_seq_lt_index  (i_seq_lt_index),
+      .o_seq_lt_rdata  (o_seq_lt_rdata),
+      .o_seq_lt_written(o_seq_lt_written),
+      .o_seq_entry0    (o_seq_entry0)
+  );
+
+  mbf_regs_coef u_coef (
+      .i_clk        (i_clk),
+      .i_we         (write_commit && (in_apod || in_filter)),
+      .i_apod       (in_apod),
+      .i_word_addr  (i_paddr[11:2]),
+      .i_wdata      (i_pwdata),
+      .i_strb       (i_pstrb),
+      .o_mapped     (coef_mapped),
+      .o_rdata      (coef_rdata),
+      .o_apod_table (o_apod_table),
+      .o_filter_bank(o_filter_bank)
+  );
+
+  // --------------------------------------------------------------------------
+  // Static settings
+  // --------------------------------------------------------------------------
+  always_comb begin
+    o_cfg               = '0;
+    o_cfg.enable        = enable_r;
+    o_cfg.hp_bypass     = hp_bypass_r;
+    o_cfg.hp_shift      = hp_shift_r;
+    o_cfg.lane_map      = lane_map_r;
+    o_cfg.dead_channels = dead_r;
+    o_cfg.frame_length  = frame_length_r;
+    o_cfg.ring_base     = ring_base_r;
+    o_cfg.slot_stride   = slot_stride_r;
+    o_cfg.slot_count    = slot_count_r;
+    o_cfg.desc_base     = desc_base_r;
+  end
+
+  // Protection attributes are accepted and not checked
+  logic unused_bits;
+  assign unused_bits = ^{i_pprot, i_paddr[1:0]};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  property p_pready_only_in_access;
+    @(posedge i_clk) disable iff (!i_rst_n) o_pready |-> access;
+  endproperty
+  a_pready_only_in_access :
+  assert property (p_pready_only_in_access)
+  else $error("mbf_regs: PREADY outside an access phase");
+
+  property p_swap_apply_pending;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_swap_apply & ~pending_r) == '0;
+  endproperty
+  a_swap_apply_pending :
+  assert property (p_swap_apply_pending)
+  else $error("mbf_regs: swap applied with none pending");
+
+  property p_no_write_active;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (access && i_pwrite && in_table && mapped && o_pready && !o_pslverr)
+        |-> (table_bank != active_r[table_id]);
+  endproperty
+  a_no_write_active :
+  assert property (p_no_write_active)
+  else $error("mbf_regs: write reached the active bank");
+
+  property p_frame_length_range;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (frame_length_r != '0) && (frame_length_r <= (LINE_INDEX_W + 1)'(LINE_ENTRIES));
+  endproperty
+  a_frame_length_range :
+  assert property (p_frame_length_range)
+  else $error("mbf_regs: frame length out of range");
+`endif
+
+endmodule
