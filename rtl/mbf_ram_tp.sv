@@ -24,7 +24,8 @@ module mbf_ram_tp #(
     localparam int SLICES = WIDTH / SLICE_W;
 
     for (genvar s = 0; s < SLICES; s++) begin : g_slice
-      // Port A writes, port B reads
+      // Port A only writes, so its read data is left open
+      /* verilator lint_off PINCONNECTEMPTY */
       RM_IHPSG13_2P_256x32_c2_bm_bist u_macro (
           .A_CLK      (i_clk),
           .A_MEN      (i_wr_en),
@@ -61,6 +62,7 @@ module mbf_ram_tp #(
           .B_BIST_DIN ('0),
           .B_BIST_BM  ('0)
       );
+      /* verilator lint_on PINCONNECTEMPTY */
     end
 
   end else if (USE_FLOPS) begin : g_flops
