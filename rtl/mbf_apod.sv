@@ -1,0 +1,550 @@
+// ============================================================================
+// mbf_apod.sv : aperture and apodization engine
+// ============================================================================
+
+module mbf_apod
+  import mbf_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    // Window tables of both banks
+    input apod_weight_t [1:0][APOD_ENTRIES-1:0] i_apod_table,
+    // Setup broadcast
+    input logic i_setup_entry_valid,
+    input line_tag_t i_setup_tag,
+    input bank_set_t i_setup_banks,
+    input line_entry_t i_setup_entry,
+    input spoint_t [NUM_BEAMS-1:0] i_setup_origin,
+    input logic i_setup_elem_valid,
+    input logic [CHANNEL_W-1:0] i_setup_channel,
+    input element_t i_setup_elem,
+    input spoint_t i_setup_pos,
+    input logic i_setup_done,
+    // Front F0
+    input logic i_front_valid,
+    input marker_t i_front_marker,
+    input depth_index_t i_front_depth,
+    input logic i_advance,
+    output logic o_ready,
+    output apod_weight_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] o_weight,
+    // Nonzero weight in the current or next zone
+    output logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] o_active
+);
+
+  // --------------------------------------------------------------------------
+  // Sizes
+  // --------------------------------------------------------------------------
+  localparam int LANES = 8;
+  localparam int LANE_W = $clog2(LANES);
+  localparam int SLOTS = NUM_CHANNELS / LANES;
+  localparam int SLOT_W = $clog2(SLOTS);
+  localparam int ZONE_W = 4;
+  localparam int RECIP_W = 28;
+  localparam int GATE_W = 26;
+  localparam int GATE_WORD_W = NUM_BEAMS * GATE_W;
+  localparam int STORE_DEPTH = 2 * SLOTS;
+
+  localparam int DIFF_W = SPOS_W + 1;
+  localparam int DIFF_SHIFT = 6;
+  localparam int DIFF_KEEP_W = DIFF_W - DIFF_SHIFT;
+  localparam int DIR_SHIFT = 5;
+  localparam int DIR_KEEP_W = DIR_W - DIR_SHIFT;
+  localparam int CROSS_W = DIFF_KEEP_W + DIR_KEEP_W + 1;
+  localparam int LATERAL_SHIFT = 18;
+  localparam int LATERAL_W = 22;
+  localparam int SCALED_W = LATERAL_W + FNUM_W;
+
+  localparam logic [GATE_W-1:0] GATE_OFF = '1;
+
+  typedef enum logic [1:0] {
+    DEST_STAGE   = 2'd0,
+    DEST_SHADOW0 = 2'd1,
+    DEST_SHADOW1 = 2'd2
+  } dest_e;
+
+  typedef struct packed {
+    dest_e             dest;
+    logic [SLOT_W-1:0] slot;
+    logic              epoch;
+  } job_tag_t;
+
+  localparam int TAG_W = $bits(job_tag_t);
+
+  typedef apod_weight_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] weight_set_t;
+
+  // --------------------------------------------------------------------------
+  // Front events
+  // --------------------------------------------------------------------------
+  logic start_now;
+  logic sample_now;
+  logic line_switch;
+  logic zone_end;
+  logic [ZONE_W-1:0] zone_pos_r;
+
+  assign start_now   = i_front_valid && i_front_marker.start && !i_front_marker.token;
+  assign sample_now  = i_front_valid && !i_front_marker.start && !i_front_marker.token;
+  assign line_switch = i_advance && start_now;
+  assign zone_end    = i_advance && sample_now && (&zone_pos_r);
+
+  // --------------------------------------------------------------------------
+  // Shadow line settings
+  // --------------------------------------------------------------------------
+  logic                         shadow_pending_r;
+  line_tag_t                    shadow_tag_r;
+  logic                         shadow_bank_r;
+  logic                         shadow_tap_r;
+  logic        [    FNUM_W-1:0] shadow_fnum_r;
+  logic        [    BEAM_W-1:0] shadow_beams_r;
+  logic signed [DIR_KEEP_W-1:0] dir_x_r          [NUM_BEAMS];
+  logic signed [DIR_KEEP_W-1:0] dir_z_r          [NUM_BEAMS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_pending_r <= 1'b0;
+      shadow_tag_r     <= '0;
+      shadow_bank_r    <= 1'b0;
+      shadow_tap_r     <= 1'b0;
+      shadow_fnum_r    <= '0;
+      shadow_beams_r   <= '0;
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        dir_x_r[b] <= '0;
+        dir_z_r[b] <= '0;
+      end
+    end else begin
+      if (i_setup_entry_valid) begin
+        shadow_pending_r <= 1'b1;
+        shadow_tag_r     <= i_setup_tag;
+        shadow_bank_r    <= i_setup_banks[TABLE_APOD];
+        shadow_tap_r     <= i_setup_entry.out_mode == OUT_TAP;
+        shadow_fnum_r    <= i_setup_entry.f_number;
+        shadow_beams_r   <= i_setup_entry.beams_minus_one;
+        for (int b = 0; b < NUM_BEAMS; b++) begin
+          dir_x_r[b] <= DIR_KEEP_W'(i_setup_entry.beam[b].direction.sin_v >>> DIR_SHIFT);
+          dir_z_r[b] <= DIR_KEEP_W'(i_setup_entry.beam[b].direction.cos_v >>> DIR_SHIFT);
+        end
+      end else if (line_switch) begin
+        shadow_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Geometry: gate value per channel and beam
+  // --------------------------------------------------------------------------
+  // The gate is f_number times the lateral distance in Q16.6 sample units, so
+  // 128 x = gate / (4 r) for the normalized lateral position x.
+  logic                                         geo1_valid_r;
+  logic        [  CHANNEL_W-1:0]                geo1_channel_r;
+  logic                                         geo1_dead_r;
+  logic signed [DIFF_KEEP_W-1:0]                geo1_dx_r       [NUM_BEAMS];
+  logic signed [DIFF_KEEP_W-1:0]                geo1_dz_r       [NUM_BEAMS];
+  logic                                         geo2_valid_r;
+  logic        [  CHANNEL_W-1:0]                geo2_channel_r;
+  logic                                         geo2_dead_r;
+  logic signed [    CROSS_W-1:0]                geo2_px_r       [NUM_BEAMS];
+  logic signed [    CROSS_W-1:0]                geo2_pz_r       [NUM_BEAMS];
+  logic                                         geo3_valid_r;
+  logic        [  CHANNEL_W-1:0]                geo3_channel_r;
+  logic                                         geo3_dead_r;
+  logic        [  NUM_BEAMS-1:0][LATERAL_W-1:0] geo3_lateral_r;
+  logic        [            1:0]                geo_done_pipe_r;
+  logic                                         geo_done_r;
+  logic        [GATE_WORD_W-1:0]                gate_word;
+  logic signed [    CROSS_W-1:0]                cross_value     [NUM_BEAMS];
+  logic        [    CROSS_W-1:0]                magnitude       [NUM_BEAMS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      geo1_valid_r    <= 1'b0;
+      geo2_valid_r    <= 1'b0;
+      geo3_valid_r    <= 1'b0;
+      geo_done_pipe_r <= '0;
+      geo_done_r      <= 1'b0;
+    end else begin
+      geo1_valid_r    <= i_setup_elem_valid;
+      geo2_valid_r    <= geo1_valid_r;
+      geo3_valid_r    <= geo2_valid_r;
+      geo_done_pipe_r <= {geo_done_pipe_r[0], i_setup_done};
+      if (i_setup_entry_valid) begin
+        geo_done_r <= 1'b0;
+      end else if (geo_done_pipe_r[1]) begin
+        geo_done_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    // Offset of the element from each beam origin
+    geo1_channel_r <= i_setup_channel;
+    geo1_dead_r    <= i_setup_elem.dead;
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      geo1_dx_r[b] <= DIFF_KEEP_W'(($signed(
+          {i_setup_pos.x[SPOS_W-1], i_setup_pos.x}
+      ) - $signed(
+          {i_setup_origin[b].x[SPOS_W-1], i_setup_origin[b].x}
+      )) >>> DIFF_SHIFT);
+      geo1_dz_r[b] <= DIFF_KEEP_W'(($signed(
+          {i_setup_pos.z[SPOS_W-1], i_setup_pos.z}
+      ) - $signed(
+          {i_setup_origin[b].z[SPOS_W-1], i_setup_origin[b].z}
+      )) >>> DIFF_SHIFT);
+    end
+
+    // Cross product with the beam direction
+    geo2_channel_r <= geo1_channel_r;
+    geo2_dead_r    <= geo1_dead_r;
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      geo2_px_r[b] <= CROSS_W'(geo1_dx_r[b]) * CROSS_W'(dir_z_r[b]);
+      geo2_pz_r[b] <= CROSS_W'(geo1_dz_r[b]) * CROSS_W'(dir_x_r[b]);
+    end
+
+    // Lateral distance, saturated
+    geo3_channel_r <= geo2_channel_r;
+    geo3_dead_r    <= geo2_dead_r;
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      if (|magnitude[b][CROSS_W-1:LATERAL_SHIFT+LATERAL_W]) begin
+        geo3_lateral_r[b] <= '1;
+      end else begin
+        geo3_lateral_r[b] <= magnitude[b][LATERAL_SHIFT+:LATERAL_W];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      cross_value[b] = geo2_px_r[b] - geo2_pz_r[b];
+      magnitude[b]   = cross_value[b][CROSS_W-1] ? -cross_value[b] : cross_value[b];
+    end
+  end
+
+  // Gate per beam; dead elements, unused beams and tap lines are never inside
+  logic [NUM_BEAMS-1:0][SCALED_W-1:0] scaled;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      scaled[b] = geo3_lateral_r[b] * shadow_fnum_r;
+      if (geo3_dead_r || shadow_tap_r || BEAM_W'(b) > shadow_beams_r
+          || |scaled[b][SCALED_W-1:GATE_W]) begin
+        gate_word[b*GATE_W+:GATE_W] = GATE_OFF;
+      end else begin
+        gate_word[b*GATE_W+:GATE_W] = scaled[b][GATE_W-1:0];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Gate store: one RAM per lane, current and shadow line
+  // --------------------------------------------------------------------------
+  logic                                         line_set_r;
+  logic                                         issue;
+  logic                                         issue_set;
+  logic [SLOT_W-1:0]                            issue_slot;
+  logic [ LANES-1:0][NUM_BEAMS-1:0][GATE_W-1:0] gate_read;
+
+  for (genvar j = 0; j < LANES; j++) begin : g_store
+    logic [GATE_WORD_W-1:0] read_word;
+
+    mbf_ram_tp #(
+        .DEPTH(STORE_DEPTH),
+        .WIDTH(GATE_WORD_W)
+    ) u_store (
+        .i_clk    (i_clk),
+        .i_wr_en  (geo3_valid_r && geo3_channel_r[LANE_W-1:0] == LANE_W'(j)),
+        .i_wr_addr({~line_set_r, geo3_channel_r[CHANNEL_W-1:LANE_W]}),
+        .i_wr_data(gate_word),
+        .i_rd_en  (issue),
+        .i_rd_addr({issue_set, issue_slot}),
+        .o_rd_data(read_word)
+    );
+
+    assign gate_read[j] = read_word;
+  end
+
+  // --------------------------------------------------------------------------
+  // Reciprocal depth
+  // --------------------------------------------------------------------------
+  logic                            seed_ready;
+  logic [        2:0][RECIP_W-1:0] seed;
+  logic                            run_valid;
+  logic [RECIP_W-1:0]              run_recip;
+  logic                            job_take;
+
+  mbf_apod_recip #(
+      .RECIP_W(RECIP_W),
+      .SEEDS  (3)
+  ) u_recip (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_setup      (i_setup_entry_valid),
+      .i_setup_start(i_setup_entry.start_sample),
+      .i_setup_step (i_setup_entry.depth_step),
+      .o_seed_ready (seed_ready),
+      .o_seed       (seed),
+      .i_switch     (line_switch),
+      .i_take       (job_take),
+      .o_run_valid  (run_valid),
+      .o_run        (run_recip)
+  );
+
+  // --------------------------------------------------------------------------
+  // Zone jobs
+  // --------------------------------------------------------------------------
+  // The running line's job fills the stage set with the zone after next. The
+  // shadow job fills zones 0 and 1 of the next line in the cycles left over.
+  logic                                      line_bank_r;
+  logic                                      line_tap_r;
+  logic                                      epoch_r;
+  logic                                      job_pending_r;
+  logic                                      job_active_r;
+  logic         [ SLOT_W-1:0]                job_slot_r;
+  logic         [RECIP_W-1:0]                job_recip_r;
+  logic                                      shadow_job_started_r;
+  logic                                      shadow_job_active_r;
+  logic                                      shadow_job_zone_r;
+  logic         [ SLOT_W-1:0]                shadow_job_slot_r;
+  logic                                      shadow_ready_r;
+  logic                                      stage_valid_r;
+  logic                                      issue_current;
+  logic                                      issue_shadow;
+  logic                                      issue_bank;
+  logic         [RECIP_W-1:0]                issue_recip;
+  job_tag_t                                  issue_tag;
+  logic                                      eval_write;
+  job_tag_t                                  eval_tag;
+  logic         [  TAG_W-1:0]                eval_tag_bits;
+  apod_weight_t [  LANES-1:0][NUM_BEAMS-1:0] eval_weight;
+
+  assign job_take      = job_pending_r && !job_active_r && run_valid && !line_switch;
+  assign issue_current = job_active_r;
+  assign issue_shadow  = !job_active_r && shadow_job_active_r;
+  assign issue         = issue_current || issue_shadow;
+  assign issue_slot    = issue_current ? job_slot_r : shadow_job_slot_r;
+  assign issue_set     = issue_current ? line_set_r : ~line_set_r;
+  assign issue_bank    = issue_current ? line_bank_r : shadow_bank_r;
+  assign issue_recip   = issue_current ? job_recip_r : seed[shadow_job_zone_r];
+
+  always_comb begin
+    issue_tag.slot  = issue_slot;
+    issue_tag.epoch = epoch_r;
+    if (issue_current) begin
+      issue_tag.dest = DEST_STAGE;
+    end else if (shadow_job_zone_r) begin
+      issue_tag.dest = DEST_SHADOW1;
+    end else begin
+      issue_tag.dest = DEST_SHADOW0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_set_r           <= 1'b0;
+      line_bank_r          <= 1'b0;
+      line_tap_r           <= 1'b1;
+      epoch_r              <= 1'b0;
+      zone_pos_r           <= '0;
+      job_pending_r        <= 1'b0;
+      job_active_r         <= 1'b0;
+      job_slot_r           <= '0;
+      job_recip_r          <= '0;
+      shadow_job_started_r <= 1'b0;
+      shadow_job_active_r  <= 1'b0;
+      shadow_job_zone_r    <= 1'b0;
+      shadow_job_slot_r    <= '0;
+      shadow_ready_r       <= 1'b0;
+      stage_valid_r        <= 1'b0;
+    end else begin
+      // Line switch and zone position
+      if (line_switch) begin
+        line_set_r    <= ~line_set_r;
+        line_bank_r   <= shadow_bank_r;
+        line_tap_r    <= shadow_tap_r;
+        epoch_r       <= ~epoch_r;
+        zone_pos_r    <= ZONE_W'(1);
+        job_pending_r <= 1'b1;
+        job_active_r  <= 1'b0;
+        stage_valid_r <= 1'b0;
+      end else begin
+        if (i_advance && sample_now) begin
+          zone_pos_r <= zone_pos_r + 1'b1;
+        end
+        if (zone_end) begin
+          job_pending_r <= 1'b1;
+          stage_valid_r <= 1'b0;
+        end else if (job_take) begin
+          job_pending_r <= 1'b0;
+        end
+
+        // Running job
+        if (job_take) begin
+          job_active_r <= 1'b1;
+          job_slot_r   <= '0;
+          job_recip_r  <= run_recip;
+        end else if (issue_current) begin
+          job_slot_r <= job_slot_r + 1'b1;
+          if (&job_slot_r) begin
+            job_active_r <= 1'b0;
+          end
+        end
+
+        if (eval_write && eval_tag.dest == DEST_STAGE && eval_tag.epoch == epoch_r
+            && &eval_tag.slot) begin
+          stage_valid_r <= 1'b1;
+        end
+      end
+
+      // Shadow job, once geometry and seeds are in
+      if (i_setup_entry_valid) begin
+        shadow_job_started_r <= 1'b0;
+        shadow_job_active_r  <= 1'b0;
+        shadow_ready_r       <= 1'b0;
+      end else begin
+        if (shadow_pending_r && geo_done_r && seed_ready && !shadow_tap_r
+            && !shadow_job_started_r) begin
+          shadow_job_started_r <= 1'b1;
+          shadow_job_active_r  <= 1'b1;
+          shadow_job_zone_r    <= 1'b0;
+          shadow_job_slot_r    <= '0;
+        end else if (issue_shadow) begin
+          shadow_job_slot_r <= shadow_job_slot_r + 1'b1;
+          if (&shadow_job_slot_r) begin
+            shadow_job_zone_r <= 1'b1;
+            if (shadow_job_zone_r) begin
+              shadow_job_active_r <= 1'b0;
+            end
+          end
+        end
+        if (eval_write && eval_tag.dest == DEST_SHADOW1 && &eval_tag.slot) begin
+          shadow_ready_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Evaluation pipeline
+  // --------------------------------------------------------------------------
+  mbf_apod_eval #(
+      .LANES  (LANES),
+      .GATE_W (GATE_W),
+      .RECIP_W(RECIP_W),
+      .TAG_W  (TAG_W)
+  ) u_eval (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_apod_table(i_apod_table),
+      .i_issue     (issue),
+      .i_tag       (issue_tag),
+      .i_bank      (issue_bank),
+      .i_recip     (issue_recip),
+      .i_gate      (gate_read),
+      .o_write     (eval_write),
+      .o_tag       (eval_tag_bits),
+      .o_weight    (eval_weight)
+  );
+
+  assign eval_tag = job_tag_t'(eval_tag_bits);
+
+  // --------------------------------------------------------------------------
+  // Weight sets
+  // --------------------------------------------------------------------------
+  weight_set_t current_r;
+  weight_set_t next_r;
+  weight_set_t stage_r;
+  weight_set_t shadow0_r;
+  weight_set_t shadow1_r;
+
+  always_ff @(posedge i_clk) begin
+    if (line_switch) begin
+      current_r <= shadow0_r;
+      next_r    <= shadow1_r;
+    end else if (zone_end) begin
+      current_r <= next_r;
+      next_r    <= stage_r;
+    end
+
+    if (eval_write) begin
+      for (int j = 0; j < LANES; j++) begin
+        case (eval_tag.dest)
+          DEST_STAGE: begin
+            if (eval_tag.epoch == epoch_r) begin
+              stage_r[LANES*eval_tag.slot+j] <= eval_weight[j];
+            end
+          end
+          DEST_SHADOW0: shadow0_r[LANES*eval_tag.slot+j] <= eval_weight[j];
+          default:      shadow1_r[LANES*eval_tag.slot+j] <= eval_weight[j];
+        endcase
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  logic shadow_usable;
+  logic gate_off;
+
+  // A tap line is usable at once; its weights are all zero
+  assign shadow_usable = shadow_tap_r || shadow_ready_r;
+  assign gate_off = !i_front_valid || i_front_marker.token
+                 || (start_now ? shadow_tap_r : line_tap_r);
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        if (gate_off) begin
+          o_weight[c][b] = '0;
+          o_active[c][b] = 1'b0;
+        end else if (start_now) begin
+          o_weight[c][b] = shadow0_r[c][b];
+          o_active[c][b] = |shadow0_r[c][b] || |shadow1_r[c][b];
+        end else begin
+          o_weight[c][b] = current_r[c][b];
+          o_active[c][b] = |current_r[c][b] || |next_r[c][b];
+        end
+      end
+    end
+  end
+
+  assign o_ready = !(start_now && !shadow_usable) && !(sample_now && &zone_pos_r && !stage_valid_r);
+
+  // Fields of the broadcast that other units use
+  logic unused_inputs;
+  assign unused_inputs = ^{i_setup_entry, i_setup_elem, i_front_depth, i_front_marker.last};
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_advance_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance |-> i_front_valid);
+
+  a_advance_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance |-> o_ready);
+
+  a_setup_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_setup_entry_valid |-> !shadow_pending_r);
+
+  a_switch_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      line_switch |-> shadow_pending_r && shadow_tag_r == i_front_marker.tag);
+
+  a_token_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_front_valid && i_front_marker.token |-> o_ready);
+
+  // A zone job always lands before its zone is needed
+  a_stage_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sample_now && &zone_pos_r |-> stage_valid_r);
+
+  a_job_recip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      zone_end |-> !job_active_r && !job_pending_r);
+
+  a_shadow_write_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      eval_write && eval_tag.dest != DEST_STAGE |-> shadow_pending_r);
+`endif
+
+endmodule

@@ -1,0 +1,239 @@
+// ============================================================================
+// mbf_apod_recip.sv : reciprocal depth tracker for aperture zones
+// ============================================================================
+
+module mbf_apod_recip
+  import mbf_pkg::*;
+#(
+    parameter int RECIP_W = 28,
+    parameter int SEEDS   = 3
+) (
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    // Shadow line: seeds for its first zones
+    input  logic                                         i_setup,
+    input  depth_index_t                                 i_setup_start,
+    input  logic         [DEPTH_STEP_W-1:0]              i_setup_step,
+    output logic                                         o_seed_ready,
+    output logic         [       SEEDS-1:0][RECIP_W-1:0] o_seed,
+    // Running line
+    input  logic                                         i_switch,
+    input  logic                                         i_take,
+    output logic                                         o_run_valid,
+    output logic         [     RECIP_W-1:0]              o_run
+);
+
+  // Depth r in Q16.14; reciprocal y = floor(2^45 / max(r, 16))
+  localparam int DEPTH_W = DEPTH_INDEX_W + DEPTH_STEP_W;
+  localparam int ZONE_SHIFT = 4;
+  localparam logic [DEPTH_W-1:0] DEPTH_FLOOR = DEPTH_W'(1) << 18;
+  localparam int REM_W = DEPTH_W + 1;
+  localparam int SEED_W = $clog2(SEEDS + 1);
+  localparam int DIV_CYCLES = RECIP_W / 2;
+  localparam int DIV_COUNT_W = $clog2(DIV_CYCLES);
+  localparam logic [DIV_COUNT_W-1:0] DIV_LAST = DIV_COUNT_W'(DIV_CYCLES - 1);
+  localparam int DIGIT_W = 8;
+  localparam int DIGITS = 4;
+  localparam int PRODUCT_W_FULL = RECIP_W + DIGIT_W * DIGITS;
+  localparam int ERROR_SHIFT = 15;
+  localparam int ERROR_W = 32;
+
+  function automatic logic [DEPTH_W-1:0] depth_floor(logic [DEPTH_W-1:0] depth);
+    return (depth < DEPTH_FLOOR) ? DEPTH_FLOOR : depth;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Seeds: restoring division, two quotient bits per cycle
+  // --------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    SEED_IDLE,
+    SEED_DEPTH,
+    SEED_DIVIDE
+  } seed_state_e;
+
+  seed_state_e                                  seed_state_r;
+  depth_index_t                                 seed_start_r;
+  logic         [DEPTH_STEP_W-1:0]              seed_step_r;
+  logic         [     DEPTH_W-1:0]              seed_depth_r;
+  logic         [      SEED_W-1:0]              seed_index_r;
+  logic         [ DIV_COUNT_W-1:0]              div_count_r;
+  logic         [       REM_W-1:0]              remainder_r;
+  logic         [     RECIP_W-3:0]              quotient_r;
+  logic         [       SEEDS-1:0][RECIP_W-1:0] seed_r;
+  logic                                         seed_ready_r;
+  logic         [     DEPTH_W-1:0]              divisor;
+  logic         [     DEPTH_W-1:0]              zone_depth_step;
+
+  logic         [       REM_W-1:0]              remainder_a;
+  logic         [       REM_W-1:0]              remainder_b;
+  logic                                         digit_a;
+  logic                                         digit_b;
+
+  assign divisor         = depth_floor(seed_depth_r);
+  assign zone_depth_step = DEPTH_W'(seed_step_r) << ZONE_SHIFT;
+
+  always_comb begin
+    remainder_a = remainder_r << 1;
+    digit_a     = remainder_a >= REM_W'(divisor);
+    if (digit_a) remainder_a = remainder_a - REM_W'(divisor);
+    remainder_b = remainder_a << 1;
+    digit_b     = remainder_b >= REM_W'(divisor);
+    if (digit_b) remainder_b = remainder_b - REM_W'(divisor);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seed_state_r <= SEED_IDLE;
+      seed_start_r <= '0;
+      seed_step_r  <= '0;
+      seed_depth_r <= '0;
+      seed_index_r <= '0;
+      div_count_r  <= '0;
+      remainder_r  <= '0;
+      quotient_r   <= '0;
+      seed_r       <= '0;
+      seed_ready_r <= 1'b0;
+    end else begin
+      // A new setup restarts the seeds, since a tap line may start before they finish
+      if (i_setup) begin
+        seed_start_r <= i_setup_start;
+        seed_step_r  <= i_setup_step;
+        seed_ready_r <= 1'b0;
+        seed_state_r <= SEED_DEPTH;
+      end else begin
+        case (seed_state_r)
+          SEED_IDLE: begin
+          end
+
+          SEED_DEPTH: begin
+            seed_depth_r <= seed_start_r * seed_step_r;
+            seed_index_r <= '0;
+            div_count_r  <= '0;
+            remainder_r  <= REM_W'(1) << 17;
+            seed_state_r <= SEED_DIVIDE;
+          end
+
+          default: begin
+            remainder_r <= remainder_b;
+            quotient_r  <= {quotient_r[RECIP_W-5:0], digit_a, digit_b};
+            div_count_r <= div_count_r + 1'b1;
+            if (div_count_r == DIV_LAST) begin
+              seed_r[seed_index_r] <= {quotient_r, digit_a, digit_b};
+              seed_index_r         <= seed_index_r + 1'b1;
+              seed_depth_r         <= seed_depth_r + zone_depth_step;
+              div_count_r          <= '0;
+              remainder_r          <= REM_W'(1) << 17;
+              if (seed_index_r == SEED_W'(SEEDS - 1)) begin
+                seed_ready_r <= 1'b1;
+                seed_state_r <= SEED_IDLE;
+              end
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  assign o_seed_ready = seed_ready_r;
+  assign o_seed       = seed_r;
+
+  // --------------------------------------------------------------------------
+  // Running line: one Newton step per zone, y' = y (2 - r y)
+  // --------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    RUN_IDLE,
+    RUN_PRODUCT,
+    RUN_ERROR,
+    RUN_CORRECT
+  } run_state_e;
+
+  run_state_e                      run_state_r;
+  logic       [  DEPTH_STEP_W-1:0] run_step_r;
+  logic       [       DEPTH_W-1:0] run_depth_r;
+  logic       [       RECIP_W-1:0] run_recip_r;
+  logic                            run_valid_r;
+  logic       [$clog2(DIGITS)-1:0] digit_count_r;
+  logic       [DIGITS*DIGIT_W-1:0] multiplier_r;
+  logic       [PRODUCT_W_FULL-1:0] accumulator_r;
+  logic       [PRODUCT_W_FULL-1:0] partial;
+  logic       [       DEPTH_W-1:0] next_depth;
+  logic       [       ERROR_W-1:0] correction;
+
+  assign partial = PRODUCT_W_FULL'(run_recip_r * multiplier_r[DIGIT_W-1:0])
+                << (DIGIT_W * digit_count_r);
+  assign next_depth = run_depth_r + (DEPTH_W'(run_step_r) << ZONE_SHIFT);
+
+  // r y is near 2^45, so 2^46 - r y carries the correction with 30 fraction bits
+  assign correction = ERROR_W'((((PRODUCT_W_FULL + 1)'(1) << 46)
+                    - (PRODUCT_W_FULL + 1)'(accumulator_r)) >> ERROR_SHIFT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_state_r   <= RUN_IDLE;
+      run_step_r    <= '0;
+      run_depth_r   <= '0;
+      run_recip_r   <= '0;
+      run_valid_r   <= 1'b0;
+      digit_count_r <= '0;
+      multiplier_r  <= '0;
+      accumulator_r <= '0;
+    end else if (i_switch) begin
+      run_state_r <= RUN_IDLE;
+      run_step_r  <= seed_step_r;
+      run_depth_r <= seed_depth_r - zone_depth_step;
+      run_recip_r <= seed_r[SEEDS-1];
+      run_valid_r <= 1'b1;
+    end else begin
+      case (run_state_r)
+        RUN_IDLE: begin
+          if (i_take) begin
+            run_depth_r   <= next_depth;
+            multiplier_r  <= (DIGITS * DIGIT_W)'(depth_floor(next_depth));
+            accumulator_r <= '0;
+            digit_count_r <= '0;
+            run_valid_r   <= 1'b0;
+            run_state_r   <= RUN_PRODUCT;
+          end
+        end
+
+        RUN_PRODUCT: begin
+          digit_count_r <= digit_count_r + 1'b1;
+          multiplier_r  <= multiplier_r >> DIGIT_W;
+          accumulator_r <= accumulator_r + partial;
+          if (&digit_count_r) begin
+            run_state_r <= RUN_ERROR;
+          end
+        end
+
+        RUN_ERROR: begin
+          multiplier_r  <= correction;
+          accumulator_r <= '0;
+          run_state_r   <= RUN_CORRECT;
+        end
+
+        default: begin
+          digit_count_r <= digit_count_r + 1'b1;
+          multiplier_r  <= multiplier_r >> DIGIT_W;
+          accumulator_r <= accumulator_r + partial;
+          if (&digit_count_r) begin
+            run_recip_r <= RECIP_W'((accumulator_r + partial) >> (46 - ERROR_SHIFT - 1));
+            run_valid_r <= 1'b1;
+            run_state_r <= RUN_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign o_run_valid = run_valid_r;
+  assign o_run       = run_recip_r;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_take_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> run_valid_r);
+`endif
+
+endmodule
