@@ -1,0 +1,212 @@
+// ============================================================================
+// mbf_rot.sv : phase-rotation weighting
+// ============================================================================
+
+module mbf_rot
+  import mbf_pkg::*;
+(
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  filter_bank_t [             1:0]                i_filter_bank,
+    // Setup broadcast (NCO profile per beam, filter bank)
+    input  logic                                           i_setup_entry_valid,
+    input  line_tag_t                                      i_setup_tag,
+    input  bank_set_t                                      i_setup_banks,
+    input  line_entry_t                                    i_setup_entry,
+    // Front F0
+    input  logic                                           i_front_valid,
+    input  marker_t                                        i_front_marker,
+    input  depth_index_t                                   i_front_depth,
+    input  frac_t        [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] i_frac,
+    input  apod_weight_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] i_weight,
+    input  logic                                           i_advance,
+    // F1 samples from the delay buffer
+    input  logic                                           i_valid,
+    input  marker_t                                        i_marker,
+    input  ring_sample_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] i_sample,
+    // Weighted, rotated products
+    output logic                                           o_valid,
+    output marker_t                                        o_marker,
+    output product_t     [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] o_prod_i,
+    output product_t     [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] o_prod_q
+);
+
+  // Multiply, quadrant, seven double steps and rounding
+  localparam int LATENCY = 10;
+  localparam int PROFILE_W = $clog2(NCO_PROFILES);
+
+  // --------------------------------------------------------------------------
+  // Shadow line
+  // --------------------------------------------------------------------------
+  logic                                     shadow_pending_r;
+  line_tag_t                                shadow_tag_r;
+  logic                                     shadow_bank_r;
+  logic                                     shadow_tap_r;
+  logic      [NUM_BEAMS-1:0][PROFILE_W-1:0] shadow_profile_r;
+  logic                                     line_bank_r;
+  logic      [NUM_BEAMS-1:0][PROFILE_W-1:0] line_profile_r;
+
+  logic                                     start_now;
+  logic                                     line_switch;
+  logic                                     sample_step;
+
+  assign start_now   = i_front_valid && i_front_marker.start && !i_front_marker.token;
+  assign line_switch = i_advance && start_now;
+  assign sample_step = i_advance && i_front_valid && !i_front_marker.token;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_pending_r <= 1'b0;
+      shadow_tag_r     <= '0;
+      shadow_bank_r    <= 1'b0;
+      shadow_tap_r     <= 1'b0;
+      shadow_profile_r <= '0;
+      line_bank_r      <= 1'b0;
+      line_profile_r   <= '0;
+    end else begin
+      if (i_setup_entry_valid) begin
+        shadow_pending_r <= 1'b1;
+        shadow_tag_r     <= i_setup_tag;
+        shadow_bank_r    <= i_setup_banks[TABLE_FILT];
+        shadow_tap_r     <= i_setup_entry.out_mode == OUT_TAP;
+        for (int b = 0; b < NUM_BEAMS; b++) begin
+          shadow_profile_r[b] <= i_setup_entry.beam[b].nco_profile;
+        end
+      end else if (line_switch) begin
+        shadow_pending_r <= 1'b0;
+      end
+
+      if (line_switch) begin
+        line_bank_r    <= shadow_bank_r;
+        line_profile_r <= shadow_profile_r;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // NCO per beam
+  // --------------------------------------------------------------------------
+  logic [NUM_BEAMS-1:0][ NCO_FREQ_W-1:0] omega_f1;
+  logic [NUM_BEAMS-1:0][NCO_PHASE_W-1:0] theta_f1;
+  logic [NUM_BEAMS-1:0][NCO_PHASE_W-1:0] theta_c1_r;
+  logic [NUM_BEAMS-1:0]                  nco_ready;
+
+  for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_nco
+    mbf_rot_nco u_nco (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_setup          (i_setup_entry_valid),
+        .i_setup_start    (i_setup_entry.start_sample),
+        .i_shadow_segments(i_filter_bank[shadow_bank_r].nco[shadow_profile_r[b]]),
+        .o_setup_ready    (nco_ready[b]),
+        .i_start          (start_now),
+        .i_step           (sample_step),
+        .i_depth          (i_front_depth),
+        .i_line_segments  (i_filter_bank[line_bank_r].nco[line_profile_r[b]]),
+        .o_omega          (omega_f1[b]),
+        .o_theta          (theta_f1[b])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    theta_c1_r <= theta_f1;
+  end
+
+  // --------------------------------------------------------------------------
+  // F1 weight and fraction
+  // --------------------------------------------------------------------------
+  apod_weight_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] weight_f1_r;
+  frac_t        [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] frac_f1_r;
+
+  // A token carries no data, so its weights are forced to zero
+  always_ff @(posedge i_clk) begin
+    if (i_advance) begin
+      weight_f1_r <= i_front_marker.token ? '0 : i_weight;
+      frac_f1_r   <= i_frac;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Lanes
+  // --------------------------------------------------------------------------
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+    for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_beam
+      mbf_rot_lane u_lane (
+          .i_clk   (i_clk),
+          .i_weight(weight_f1_r[c][b]),
+          .i_sample(i_sample[c][b].value),
+          .i_frac  (frac_f1_r[c][b]),
+          .i_omega (omega_f1[b]),
+          .i_theta (theta_c1_r[b]),
+          .o_prod_i(o_prod_i[c][b]),
+          .o_prod_q(o_prod_q[c][b])
+      );
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Valid and marker delay
+  // --------------------------------------------------------------------------
+  logic    [LATENCY-1:0] valid_r;
+  marker_t [LATENCY-1:0] marker_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r  <= '0;
+      marker_r <= '0;
+    end else begin
+      valid_r  <= {valid_r[LATENCY-2:0], i_valid};
+      marker_r <= {marker_r[LATENCY-2:0], i_marker};
+    end
+  end
+
+  assign o_valid  = valid_r[LATENCY-1];
+  assign o_marker = marker_r[LATENCY-1];
+
+  // Fields of the broadcast that other units use
+  logic unused_inputs;
+  assign unused_inputs = ^{i_setup_entry, i_sample, i_filter_bank};
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic f1_valid_r;
+  marker_t f1_marker_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      f1_valid_r  <= 1'b0;
+      f1_marker_r <= '0;
+    end else begin
+      f1_valid_r <= i_advance && i_front_valid;
+      if (i_advance) begin
+        f1_marker_r <= i_front_marker;
+      end
+    end
+  end
+
+  a_f1_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid == f1_valid_r);
+
+  a_f1_marker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_marker == f1_marker_r);
+
+  a_advance_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance |-> i_front_valid);
+
+  a_setup_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_setup_entry_valid |-> !shadow_pending_r);
+
+  a_switch_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      line_switch |-> shadow_pending_r && shadow_tag_r == i_front_marker.tag);
+
+  // Tap lines carry zero weights, so their NCO may still be settling
+  a_switch_nco_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      line_switch && !shadow_tap_r |-> &nco_ready);
+`endif
+
+endmodule

@@ -1,0 +1,205 @@
+// ============================================================================
+// mbf_rot_nco.sv : demodulation NCO of one beam
+// ============================================================================
+
+module mbf_rot_nco
+  import mbf_pkg::*;
+(
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    // Shadow line setup
+    input  logic                            i_setup,
+    input  depth_index_t                    i_setup_start,
+    input  nco_segment_t [NCO_SEGMENTS-1:0] i_shadow_segments,
+    output logic                            o_setup_ready,
+    // Front F0
+    input  logic                            i_start,
+    input  logic                            i_step,
+    input  depth_index_t                    i_depth,
+    input  nco_segment_t [NCO_SEGMENTS-1:0] i_line_segments,
+    // F1
+    output logic         [  NCO_FREQ_W-1:0] o_omega,
+    output logic         [ NCO_PHASE_W-1:0] o_theta
+);
+
+  localparam int SLOPE_FRAC = 16;
+  localparam int ACC_W = NCO_FREQ_W + SLOPE_FRAC;
+  localparam int SEGMENT_W = $clog2(NCO_SEGMENTS);
+  localparam int OFFSET_W = DEPTH_INDEX_W + 1;
+  localparam int PRODUCT_ACC_W = NCO_SLOPE_W + OFFSET_W;
+  localparam int COUNT_W = $clog2(OFFSET_W);
+  localparam logic [COUNT_W-1:0] SIGN_BIT = COUNT_W'(OFFSET_W - 1);
+
+  typedef enum logic [1:0] {
+    SETUP_IDLE,
+    SETUP_SELECT,
+    SETUP_MULTIPLY
+  } setup_state_e;
+
+  // --------------------------------------------------------------------------
+  // Segment chains
+  // --------------------------------------------------------------------------
+  // A segment is in use while the start samples keep rising from segment 0
+  function automatic logic [NCO_SEGMENTS-1:0] used_mask(nco_segment_t [NCO_SEGMENTS-1:0] segments);
+    logic [NCO_SEGMENTS-1:0] mask;
+    mask[0] = 1'b1;
+    for (int j = 1; j < NCO_SEGMENTS; j++) begin
+      mask[j] = mask[j-1] && (segments[j].start_sample > segments[j-1].start_sample);
+    end
+    return mask;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Setup: segment of the start depth and its frequency there
+  // --------------------------------------------------------------------------
+  setup_state_e                     setup_state_r;
+  depth_index_t                     setup_start_r;
+  logic         [    SEGMENT_W-1:0] setup_segment_r;
+  logic         [ NCO_SEGMENTS-1:0] setup_used_r;
+  logic         [   NCO_FREQ_W-1:0] setup_freq_r;
+  logic signed  [PRODUCT_ACC_W-1:0] multiplicand_r;
+  logic         [     OFFSET_W-1:0] multiplier_r;
+  logic signed  [PRODUCT_ACC_W-1:0] product_r;
+  logic         [      COUNT_W-1:0] bit_count_r;
+  logic         [        ACC_W-1:0] shadow_freq_r;
+  logic                             setup_ready_r;
+
+  logic         [ NCO_SEGMENTS-1:0] shadow_used;
+  logic         [    SEGMENT_W-1:0] shadow_segment;
+  logic signed  [     OFFSET_W-1:0] shadow_offset;
+  logic signed  [PRODUCT_ACC_W-1:0] product_step;
+
+  always_comb begin
+    shadow_used    = used_mask(i_shadow_segments);
+    shadow_segment = '0;
+    for (int j = 1; j < NCO_SEGMENTS; j++) begin
+      if (shadow_used[j] && i_shadow_segments[j].start_sample <= setup_start_r) begin
+        shadow_segment = SEGMENT_W'(j);
+      end
+    end
+    shadow_offset = $signed({1'b0, setup_start_r}) -
+        $signed({1'b0, i_shadow_segments[shadow_segment].start_sample});
+  end
+
+  // Shift-and-add over the offset bits; the top bit carries negative weight
+  always_comb begin
+    product_step = '0;
+    if (multiplier_r[0]) begin
+      product_step = (bit_count_r == SIGN_BIT) ? -multiplicand_r : multiplicand_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      setup_state_r   <= SETUP_IDLE;
+      setup_ready_r   <= 1'b0;
+      setup_start_r   <= '0;
+      setup_segment_r <= '0;
+      setup_used_r    <= '0;
+      setup_freq_r    <= '0;
+      multiplicand_r  <= '0;
+      multiplier_r    <= '0;
+      product_r       <= '0;
+      bit_count_r     <= '0;
+      shadow_freq_r   <= '0;
+    end else begin
+      // A new setup restarts, since a tap line may start before the last one finished
+      if (i_setup) begin
+        setup_start_r <= i_setup_start;
+        setup_ready_r <= 1'b0;
+        setup_state_r <= SETUP_SELECT;
+      end else begin
+        case (setup_state_r)
+          SETUP_IDLE: begin
+          end
+
+          SETUP_SELECT: begin
+            setup_segment_r <= shadow_segment;
+            setup_used_r    <= shadow_used;
+            setup_freq_r    <= i_shadow_segments[shadow_segment].freq;
+            multiplicand_r  <= PRODUCT_ACC_W'(i_shadow_segments[shadow_segment].slope);
+            multiplier_r    <= shadow_offset;
+            product_r       <= '0;
+            bit_count_r     <= '0;
+            setup_state_r   <= SETUP_MULTIPLY;
+          end
+
+          default: begin
+            product_r      <= product_r + product_step;
+            multiplicand_r <= multiplicand_r <<< 1;
+            multiplier_r   <= multiplier_r >> 1;
+            bit_count_r    <= bit_count_r + 1'b1;
+            if (bit_count_r == SIGN_BIT) begin
+              shadow_freq_r <= {setup_freq_r, SLOPE_FRAC'(0)} + ACC_W'(product_r + product_step);
+              setup_ready_r <= 1'b1;
+              setup_state_r <= SETUP_IDLE;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  assign o_setup_ready = setup_ready_r;
+
+  // --------------------------------------------------------------------------
+  // Running frequency and phase
+  // --------------------------------------------------------------------------
+  logic         [       ACC_W-1:0] freq_r;
+  logic         [ NCO_PHASE_W-1:0] theta_r;
+  logic         [   SEGMENT_W-1:0] segment_r;
+  logic         [NCO_SEGMENTS-1:0] used_r;
+
+  logic         [       ACC_W-1:0] freq_now;
+  logic         [ NCO_PHASE_W-1:0] theta_now;
+  logic         [   SEGMENT_W-1:0] segment_now;
+  logic         [NCO_SEGMENTS-1:0] used_now;
+  nco_segment_t [NCO_SEGMENTS-1:0] segments_now;
+  logic         [   SEGMENT_W-1:0] segment_next;
+  logic                            enter_next;
+  logic         [  NCO_FREQ_W-1:0] omega_now;
+
+  // The start beat of a line runs on the shadow values
+  always_comb begin
+    freq_now = i_start ? shadow_freq_r : freq_r;
+    theta_now = i_start ? '0 : theta_r;
+    segment_now = i_start ? setup_segment_r : segment_r;
+    used_now = i_start ? setup_used_r : used_r;
+    segments_now = i_start ? i_shadow_segments : i_line_segments;
+    omega_now = freq_now[ACC_W-1-:NCO_FREQ_W];
+    segment_next = segment_now + 1'b1;
+    enter_next   = (segment_now != SEGMENT_W'(NCO_SEGMENTS - 1)) && used_now[segment_next]
+                && ({1'b0, i_depth} + 1'b1 >= {1'b0, segments_now[segment_next].start_sample});
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      freq_r    <= '0;
+      theta_r   <= '0;
+      segment_r <= '0;
+      used_r    <= '0;
+      o_omega   <= '0;
+      o_theta   <= '0;
+    end else if (i_step) begin
+      o_omega   <= omega_now;
+      o_theta   <= theta_now;
+      theta_r   <= theta_now + omega_now;
+      used_r    <= used_now;
+      segment_r <= enter_next ? segment_next : segment_now;
+      if (enter_next) begin
+        freq_r <= {segments_now[segment_next].freq, SLOPE_FRAC'(0)};
+      end else begin
+        freq_r <= freq_now + ACC_W'(segments_now[segment_now].slope);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_setup_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(setup_state_r));
+`endif
+
+endmodule
