@@ -1,0 +1,256 @@
+// ============================================================================
+// mbf_delay_const.sv : per-beam constants of a line setup
+// ============================================================================
+
+module mbf_delay_const
+  import mbf_pkg::*;
+  import mbf_delay_pkg::*;
+#(
+    parameter bit HAS_WAVE_TX = 1'b1
+) (
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_start,
+    // Only the geometry and transmit fields of the entry are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  line_entry_t                           i_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  scale_t                                i_scale,
+    output logic                                  o_focus_ready,
+    output logic                                  o_ready,
+    output pos_t        [NUM_BEAMS-1:0]           o_focus_x,
+    output pos_t        [NUM_BEAMS-1:0]           o_focus_z,
+    output svec_t       [NUM_BEAMS-1:0]           o_svec_x,
+    output svec_t       [NUM_BEAMS-1:0]           o_svec_z,
+    output logic        [NUM_BEAMS-1:0][CQ_W-1:0] o_cq,
+    output spoint_t     [NUM_BEAMS-1:0]           o_origin,
+    output ttx_t        [NUM_BEAMS-1:0]           o_t0,
+    output ttx_t        [NUM_BEAMS-1:0]           o_tstep
+);
+
+  localparam int A_W = 34;
+  localparam int B_W = 33;
+  localparam int P_W = A_W + B_W;
+  localparam int DOT_W = P_W + 1;
+  localparam int OP_KINDS = 5;
+  localparam int OPS = OP_KINDS * NUM_BEAMS;
+  localparam int OP_W = $clog2(OPS);
+  localparam int MUL_LATENCY = 2;
+  localparam int R0_W = DEPTH_INDEX_W + DEPTH_STEP_W;
+
+  typedef enum logic [2:0] {
+    OP_FOCUS_X = 3'd0,
+    OP_FOCUS_Z = 3'd1,
+    OP_CURVE   = 3'd2,
+    OP_TX_BASE = 3'd3,
+    OP_TX_STEP = 3'd4
+  } op_kind_e;
+
+  logic                                    running_r;
+  logic        [       OP_W-1:0]           op_r;
+  logic        [MUL_LATENCY-1:0]           pipe_valid_r;
+  logic        [MUL_LATENCY-1:0][OP_W-1:0] pipe_op_r;
+
+  logic        [       R0_W-1:0]           r0_r;
+  svec_t       [  NUM_BEAMS-1:0]           svec_x_r;
+  svec_t       [  NUM_BEAMS-1:0]           svec_z_r;
+  ttx_t        [  NUM_BEAMS-1:0]           plane_t0_r;
+  ttx_t        [  NUM_BEAMS-1:0]           plane_step_r;
+
+  op_kind_e                                kind;
+  logic        [     BEAM_W-1:0]           beam;
+  logic signed [        A_W-1:0]           a_x;
+  logic signed [        A_W-1:0]           a_z;
+  logic signed [        B_W-1:0]           b_x;
+  logic signed [        B_W-1:0]           b_z;
+  logic signed [        P_W-1:0]           p_x;
+  logic signed [        P_W-1:0]           p_z;
+  logic signed [      DOT_W-1:0]           dot;
+  op_kind_e                                out_kind;
+  logic        [     BEAM_W-1:0]           out_beam;
+
+  // --------------------------------------------------------------------------
+  // Sequencing, one operation per cycle
+  // --------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r     <= 1'b0;
+      op_r          <= '0;
+      pipe_valid_r  <= '0;
+      o_focus_ready <= 1'b0;
+      o_ready       <= 1'b0;
+    end else begin
+      if (i_start) begin
+        running_r     <= 1'b1;
+        op_r          <= '0;
+        o_focus_ready <= 1'b0;
+        o_ready       <= 1'b0;
+      end else if (running_r) begin
+        op_r <= op_r + OP_W'(1);
+        if (op_r == OP_W'(OPS - 1)) begin
+          running_r <= 1'b0;
+        end
+      end
+      pipe_valid_r <= {pipe_valid_r[MUL_LATENCY-2:0], running_r && !i_start};
+      if (pipe_valid_r[MUL_LATENCY-1] && out_kind == OP_CURVE && out_beam == BEAM_W'(NUM_BEAMS - 1)) begin
+        o_focus_ready <= 1'b1;
+      end
+      if (pipe_valid_r[MUL_LATENCY-1] && pipe_op_r[MUL_LATENCY-1] == OP_W'(OPS - 1)) begin
+        o_ready <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pipe_op_r <= {pipe_op_r[MUL_LATENCY-2:0], op_r};
+  end
+
+  // --------------------------------------------------------------------------
+  // Start depth and scaled directions
+  // --------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      r0_r <= R0_W'(i_entry.start_sample) * R0_W'(i_entry.depth_step);
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        svec_x_r[b] <= svec_t'(($signed(
+            {1'b0, i_entry.depth_step}
+        ) * i_entry.beam[b].direction.sin_v + 40'sd64) >>> 7);
+        svec_z_r[b] <= svec_t'(($signed(
+            {1'b0, i_entry.depth_step}
+        ) * i_entry.beam[b].direction.cos_v + 40'sd64) >>> 7);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Operands
+  // --------------------------------------------------------------------------
+  assign kind = op_kind_e'(op_r[OP_W-1:BEAM_W]);
+  assign beam = op_r[BEAM_W-1:0];
+
+  always_comb begin
+    a_x = '0;
+    a_z = '0;
+    b_x = '0;
+    b_z = '0;
+    case (kind)
+      OP_FOCUS_X: begin
+        a_x = A_W'($signed({i_entry.beam[beam].origin.x, 1'b0}));
+        b_x = $signed({1'b0, i_scale});
+        a_z = A_W'($signed({1'b0, r0_r}));
+        b_z = B_W'(i_entry.beam[beam].direction.sin_v);
+      end
+      OP_FOCUS_Z: begin
+        a_x = A_W'($signed({i_entry.beam[beam].origin.z, 1'b0}));
+        b_x = $signed({1'b0, i_scale});
+        a_z = A_W'($signed({1'b0, r0_r}));
+        b_z = B_W'(i_entry.beam[beam].direction.cos_v);
+      end
+      OP_CURVE: begin
+        a_x = A_W'(svec_x_r[beam]);
+        b_x = B_W'(svec_x_r[beam]);
+        a_z = A_W'(svec_z_r[beam]);
+        b_z = B_W'(svec_z_r[beam]);
+      end
+      OP_TX_BASE: begin
+        a_x = A_W'(o_focus_x[beam]);
+        b_x = B_W'(i_entry.tx_direction.sin_v);
+        a_z = A_W'(o_focus_z[beam]);
+        b_z = B_W'(i_entry.tx_direction.cos_v);
+      end
+      OP_TX_STEP: begin
+        a_x = A_W'(svec_x_r[beam]);
+        b_x = B_W'(i_entry.tx_direction.sin_v);
+        a_z = A_W'(svec_z_r[beam]);
+        b_z = B_W'(i_entry.tx_direction.cos_v);
+      end
+      default: ;
+    endcase
+  end
+
+  mbf_delay_mul #(
+      .A_W(A_W),
+      .B_W(B_W)
+  ) u_mul_x (
+      .i_clk(i_clk),
+      .i_en (1'b1),
+      .i_a  (a_x),
+      .i_b  (b_x),
+      .o_p  (p_x)
+  );
+
+  mbf_delay_mul #(
+      .A_W(A_W),
+      .B_W(B_W)
+  ) u_mul_z (
+      .i_clk(i_clk),
+      .i_en (1'b1),
+      .i_a  (a_z),
+      .i_b  (b_z),
+      .o_p  (p_z)
+  );
+
+  // --------------------------------------------------------------------------
+  // Results
+  // --------------------------------------------------------------------------
+  assign out_kind = op_kind_e'(pipe_op_r[MUL_LATENCY-1][OP_W-1:BEAM_W]);
+  assign out_beam = pipe_op_r[MUL_LATENCY-1][BEAM_W-1:0];
+  assign dot      = DOT_W'(p_x) + DOT_W'(p_z);
+
+  always_ff @(posedge i_clk) begin
+    if (pipe_valid_r[MUL_LATENCY-1]) begin
+      case (out_kind)
+        OP_FOCUS_X: begin
+          o_focus_x[out_beam]  <= pos_t'((dot + DOT_W'(1 <<< 20)) >>> 21);
+          o_origin[out_beam].x <= spos_t'((p_x + P_W'(1 <<< 24)) >>> 25);
+        end
+        OP_FOCUS_Z: begin
+          o_focus_z[out_beam]  <= pos_t'((dot + DOT_W'(1 <<< 20)) >>> 21);
+          o_origin[out_beam].z <= spos_t'((p_x + P_W'(1 <<< 24)) >>> 25);
+        end
+        OP_CURVE: begin
+          o_cq[out_beam] <= CQ_W'((dot + DOT_W'(64'sd1 <<< 35)) >>> 36);
+        end
+        OP_TX_BASE: begin
+          plane_t0_r[out_beam] <= ttx_t'((dot + DOT_W'(1 <<< 6)) >>> 7);
+        end
+        OP_TX_STEP: begin
+          plane_step_r[out_beam] <= ttx_t'((dot + DOT_W'(1 <<< 20)) >>> 21);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Linear transmit time of each model
+  // --------------------------------------------------------------------------
+  always_comb begin
+    ttx_t offset;
+    offset = ttx_t'(i_entry.tx_offset) <<< (TTX_FRAC - TX_OFFSET_FRAC);
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      o_svec_x[b] = svec_x_r[b];
+      o_svec_z[b] = svec_z_r[b];
+      if (HAS_WAVE_TX && i_entry.tx_model == TX_PLANE) begin
+        o_t0[b]    = plane_t0_r[b] + offset;
+        o_tstep[b] = plane_step_r[b];
+      end else if (HAS_WAVE_TX && i_entry.tx_model == TX_DIVERGING) begin
+        o_t0[b]    = offset;
+        o_tstep[b] = '0;
+      end else begin
+        o_t0[b]    = (ttx_t'(r0_r) <<< (TTX_FRAC - DEPTH_STEP_W)) + offset;
+        o_tstep[b] = ttx_t'(i_entry.depth_step) <<< (TTX_FRAC - DEPTH_STEP_W);
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+  a_no_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !running_r)
+  else $error("mbf_delay_const: start while busy");
+`endif
+
+endmodule

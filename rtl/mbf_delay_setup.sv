@@ -1,0 +1,310 @@
+// ============================================================================
+// mbf_delay_setup.sv : initial tracker state, one channel per cycle
+// ============================================================================
+
+module mbf_delay_setup
+  import mbf_pkg::*;
+  import mbf_delay_pkg::*;
+#(
+    parameter bit HAS_WAVE_TX = 1'b1
+) (
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    // Slot in, the transmit source first, then the channels
+    input  logic                               i_slot_valid,
+    input  logic                               i_slot_source,
+    input  logic     [CHANNEL_W-1:0]           i_slot_channel,
+    input  element_t                           i_slot_elem,
+    input  scale_t                             i_scale,
+    // Line constants
+    input  pos_t     [NUM_BEAMS-1:0]           i_focus_x,
+    input  pos_t     [NUM_BEAMS-1:0]           i_focus_z,
+    input  svec_t    [NUM_BEAMS-1:0]           i_svec_x,
+    input  svec_t    [NUM_BEAMS-1:0]           i_svec_z,
+    input  logic     [NUM_BEAMS-1:0][CQ_W-1:0] i_cq,
+    input  ttx_t     [NUM_BEAMS-1:0]           i_t0,
+    input  logic                               i_diverging,
+    // Scaled element
+    output logic                               o_elem_valid,
+    output logic     [CHANNEL_W-1:0]           o_elem_channel,
+    output element_t                           o_elem,
+    output spoint_t                            o_elem_pos,
+    // Initial state of every beam
+    output logic                               o_res_valid,
+    output logic                               o_res_source,
+    output logic     [CHANNEL_W-1:0]           o_res_channel,
+    output res_t     [NUM_BEAMS-1:0]           o_res_res,
+    output diff_t    [NUM_BEAMS-1:0]           o_res_diff,
+    output dist_t    [NUM_BEAMS-1:0]           o_res_dist,
+    output ptr_t     [NUM_BEAMS-1:0]           o_res_ptr
+);
+
+  localparam int SCALE_LATENCY = 2;
+  localparam int MUL_LATENCY = 2;
+  localparam int ROOT_STAGES = DIST_W / 2;
+  localparam int CODE_W = COORD_W;
+  localparam int SCALED_W = CODE_W + SCALE_W + 1;
+  localparam int SQ_W = 2 * POS_W;
+  localparam int DOT_W = POS_W + SVEC_W;
+  localparam int QFULL_W = SQ_W + 1;
+
+  // Slot pipeline: scale (2), difference (1), products (2), sums (1),
+  // root (8), fraction (3), total (1)
+  localparam int DIFF_STAGE = SCALE_LATENCY + 1;
+  localparam int SUM_STAGE = DIFF_STAGE + MUL_LATENCY + 1;
+  localparam int ROOT_STAGE = SUM_STAGE + ROOT_STAGES;
+  localparam int FRAC_STAGE = ROOT_STAGE + DIV_STAGES;
+  localparam int LAST_STAGE = FRAC_STAGE;
+
+  typedef struct packed {
+    logic                 valid;
+    logic                 source;
+    logic [CHANNEL_W-1:0] channel;
+  } slot_t;
+
+  slot_t    [LAST_STAGE:0] slot_r;
+  element_t [SCALE_LATENCY:0] elem_r;
+
+  logic signed [SCALED_W-1:0] scaled_x;
+  logic signed [SCALED_W-1:0] scaled_z;
+  pos_t pos_x;
+  pos_t pos_z;
+
+  // --------------------------------------------------------------------------
+  // Slot pipeline
+  // --------------------------------------------------------------------------
+  assign slot_r[0] = '{valid: i_slot_valid, source: i_slot_source, channel: i_slot_channel};
+  assign elem_r[0] = i_slot_elem;
+
+  for (genvar s = 1; s <= LAST_STAGE; s++) begin : g_slot
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        slot_r[s].valid <= 1'b0;
+      end else begin
+        slot_r[s].valid <= slot_r[s-1].valid;
+      end
+      slot_r[s].source  <= slot_r[s-1].source;
+      slot_r[s].channel <= slot_r[s-1].channel;
+    end
+  end
+
+  for (genvar s = 1; s <= SCALE_LATENCY; s++) begin : g_elem
+    always_ff @(posedge i_clk) begin
+      elem_r[s] <= elem_r[s-1];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Position in sample-distance units
+  // --------------------------------------------------------------------------
+  mbf_delay_mul #(
+      .A_W(CODE_W),
+      .B_W(SCALE_W + 1)
+  ) u_scale_x (
+      .i_clk(i_clk),
+      .i_en (1'b1),
+      .i_a  (i_slot_elem.position.x),
+      .i_b  ($signed({1'b0, i_scale})),
+      .o_p  (scaled_x)
+  );
+
+  mbf_delay_mul #(
+      .A_W(CODE_W),
+      .B_W(SCALE_W + 1)
+  ) u_scale_z (
+      .i_clk(i_clk),
+      .i_en (1'b1),
+      .i_a  (i_slot_elem.position.z),
+      .i_b  ($signed({1'b0, i_scale})),
+      .o_p  (scaled_z)
+  );
+
+  assign pos_x = pos_t'((scaled_x + SCALED_W'(1 <<< 19)) >>> 20);
+  assign pos_z = pos_t'((scaled_z + SCALED_W'(1 <<< 19)) >>> 20);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_elem_valid <= 1'b0;
+    end else begin
+      o_elem_valid <= slot_r[SCALE_LATENCY].valid && !slot_r[SCALE_LATENCY].source;
+    end
+    o_elem_channel <= slot_r[SCALE_LATENCY].channel;
+    o_elem         <= elem_r[SCALE_LATENCY];
+    o_elem_pos.x   <= spos_t'((scaled_x + SCALED_W'(1 <<< 23)) >>> 24);
+    o_elem_pos.z   <= spos_t'((scaled_z + SCALED_W'(1 <<< 23)) >>> 24);
+  end
+
+  // --------------------------------------------------------------------------
+  // Per beam
+  // --------------------------------------------------------------------------
+  root_t [NUM_BEAMS-1:0] tx_root_r;
+
+  for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_beam
+    pos_t d_x_r;
+    pos_t d_z_r;
+    logic signed [SQ_W-1:0] sq_x;
+    logic signed [SQ_W-1:0] sq_z;
+    logic signed [DOT_W-1:0] dot_x;
+    logic signed [DOT_W-1:0] dot_z;
+    logic [QFULL_W-1:0] q_full;
+    logic signed [DOT_W:0] dot_round;
+    logic [Q0_W-1:0] q0_r;
+    diff_t diff0_r;
+    logic [ROOT_STAGES-1:0][Q_FRAC-1:0] q_frac_r;
+    diff_t [ROOT_STAGES+DIV_STAGES-1:0] diff_pipe_r;
+    res_t res_now;
+    res_t [DIV_STAGES-1:0] res_pipe_r;
+    dist_t root;
+    logic [DIST_W:0] root_rem;
+    dist_t frac_dist;
+    quot_t frac_quot;
+    root_t own_root;
+
+    // Focus to element at the first output sample
+    always_ff @(posedge i_clk) begin
+      d_x_r <= i_focus_x[b] - pos_x;
+      d_z_r <= i_focus_z[b] - pos_z;
+    end
+
+    // Squared distance and its first difference
+    mbf_delay_mul #(
+        .A_W(POS_W),
+        .B_W(POS_W)
+    ) u_sq_x (
+        .i_clk(i_clk),
+        .i_en (1'b1),
+        .i_a  (d_x_r),
+        .i_b  (d_x_r),
+        .o_p  (sq_x)
+    );
+
+    mbf_delay_mul #(
+        .A_W(POS_W),
+        .B_W(POS_W)
+    ) u_sq_z (
+        .i_clk(i_clk),
+        .i_en (1'b1),
+        .i_a  (d_z_r),
+        .i_b  (d_z_r),
+        .o_p  (sq_z)
+    );
+
+    mbf_delay_mul #(
+        .A_W(POS_W),
+        .B_W(SVEC_W)
+    ) u_dot_x (
+        .i_clk(i_clk),
+        .i_en (1'b1),
+        .i_a  (d_x_r),
+        .i_b  (i_svec_x[b]),
+        .o_p  (dot_x)
+    );
+
+    mbf_delay_mul #(
+        .A_W(POS_W),
+        .B_W(SVEC_W)
+    ) u_dot_z (
+        .i_clk(i_clk),
+        .i_en (1'b1),
+        .i_a  (d_z_r),
+        .i_b  (i_svec_z[b]),
+        .o_p  (dot_z)
+    );
+
+    // Q0 rounded to 2^-24, saturated to 32 integer bits
+    assign q_full = (QFULL_W'(unsigned'(sq_x)) + QFULL_W'(unsigned'(sq_z))
+                     + QFULL_W'(1 << (2 * POS_FRAC - Q_FRAC - 1))) >> (2 * POS_FRAC - Q_FRAC);
+    assign dot_round = ((DOT_W + 1)'(dot_x) + (DOT_W + 1)'(dot_z)
+                        + (DOT_W + 1)'(1 << (POS_FRAC + SVEC_FRAC - Q_FRAC - 1)))
+                       >>> (POS_FRAC + SVEC_FRAC - Q_FRAC);
+
+    always_ff @(posedge i_clk) begin
+      if (q_full >= QFULL_W'({1'b1, {Q0_W{1'b0}}})) begin
+        q0_r <= '1;
+      end else begin
+        q0_r <= Q0_W'(q_full);
+      end
+      diff0_r <= diff_t'(dot_round <<< 1) + diff_t'({1'b0, i_cq[b]});
+    end
+
+    // Integer root and residual
+    mbf_isqrt #(
+        .ROOT_W        (DIST_W),
+        .ITER_PER_STAGE(2)
+    ) u_isqrt (
+        .i_clk  (i_clk),
+        .i_en   (1'b1),
+        .i_value(q0_r[Q0_W-1:Q_FRAC]),
+        .o_root (root),
+        .o_rem  (root_rem)
+    );
+
+    always_ff @(posedge i_clk) begin
+      q_frac_r    <= {q_frac_r[ROOT_STAGES-2:0], q0_r[Q_FRAC-1:0]};
+      diff_pipe_r <= {diff_pipe_r[ROOT_STAGES+DIV_STAGES-2:0], diff0_r};
+      res_pipe_r  <= {res_pipe_r[DIV_STAGES-2:0], res_now};
+    end
+
+    assign res_now = {root_rem, q_frac_r[ROOT_STAGES-1]};
+
+    // Fraction, as the running tracker forms it
+    mbf_delay_frac u_frac (
+        .i_clk (i_clk),
+        .i_en  (1'b1),
+        .i_res (res_now),
+        .i_dist(root),
+        .o_dist(frac_dist),
+        .o_quot(frac_quot)
+    );
+
+    assign own_root = root_of(frac_dist, frac_quot);
+
+    // Transmit root of the source slot serves the channels after it
+    always_ff @(posedge i_clk) begin
+      if (slot_r[LAST_STAGE].valid && slot_r[LAST_STAGE].source) begin
+        tx_root_r[b] <= (HAS_WAVE_TX && i_diverging) ? own_root : '0;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      o_res_res[b]  <= res_pipe_r[DIV_STAGES-1];
+      o_res_diff[b] <= diff_pipe_r[ROOT_STAGES+DIV_STAGES-1];
+      o_res_dist[b] <= frac_dist;
+      o_res_ptr[b]  <= ptr_of(delay_total(own_root, tx_root_r[b], lin_bias(i_t0[b])));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_res_valid <= 1'b0;
+    end else begin
+      o_res_valid <= slot_r[LAST_STAGE].valid;
+    end
+    o_res_source  <= slot_r[LAST_STAGE].source;
+    o_res_channel <= slot_r[LAST_STAGE].channel;
+  end
+
+`ifndef SYNTHESIS
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+  for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_check
+    a_root_remainder :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     slot_r[ROOT_STAGE].valid
+                     |-> g_beam[b].root_rem <= {g_beam[b].root, 1'b0})
+    else $error("mbf_delay_setup: square-root remainder above 2D");
+
+    a_residual_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_res_valid |-> o_res_res[b] < (RES_W'({o_res_dist[b], 1'b1}) << Q_FRAC))
+    else $error("mbf_delay_setup: initial residual outside the distance step");
+  end
+
+  a_source_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_slot_valid && i_slot_source |-> !slot_r[1].valid && !slot_r[2].valid)
+  else $error("mbf_delay_setup: source slot behind a channel slot");
+`endif
+
+endmodule
