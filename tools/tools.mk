@@ -7,6 +7,9 @@
 SIM_CMD      ?= poppy sim
 SIM_RANDOM    = --two-state=random:$(SEED) --two-state-module mbf_top
 
+# Elaboration only, so a mutant that does not build is not counted as killed
+SIM_ELAB_CMD ?= poppy elab
+
 # Synthesis tool: design-rule lint for the elab target
 ELAB_CMD     ?= gatesyn lint --rules chip --no-latches
 ELAB_OURS     = $(foreach f,$(MODEL_FILES),--ours $(f))
