@@ -11,10 +11,10 @@ module mbf_dma
     // Only the ring settings and the enable are used here
     // verilator lint_off UNUSEDSIGNAL
     input  regs_cfg_t                           i_cfg,
+    // verilator lint_on UNUSEDSIGNAL
     input  line_ctx_t    [       LINE_TAGS-1:0] i_line_ctx,
     input  line_cfg_t    [       LINE_TAGS-1:0] i_line_cfg,
     input  line_status_t [       LINE_TAGS-1:0] i_line_status,
-    // verilator lint_on UNUSEDSIGNAL
     // Beam stream
     input  logic                                i_valid,
     input  marker_t                             i_marker,
@@ -41,10 +41,7 @@ module mbf_dma
     output logic                                o_wvalid,
     input  logic                                i_wready,
     input  logic         [        AXI_ID_W-1:0] i_bid,
-    // EXOKAY is never expected, so only the error bit counts
-    // verilator lint_off UNUSEDSIGNAL
     input  logic         [                 1:0] i_bresp,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic                                i_bvalid,
     output logic                                o_bready,
     // OVERFLOW and AXI drops
@@ -54,40 +51,6 @@ module mbf_dma
     output logic                                o_release_valid,
     output line_tag_t                           o_release_tag
 );
-
-  // One line record per tag, so a record is always free for a new line
-  localparam int RECORDS = LINE_TAGS;
-  localparam int REC_W = $clog2(RECORDS);
-  localparam int REC_PTR_W = REC_W + 1;
-  localparam int RESP_DEPTH = AXI_MAX_OUTSTANDING;
-  localparam int RESP_PTR_W = $clog2(RESP_DEPTH) + 1;
-  localparam int OUTSTANDING_W = $clog2(AXI_MAX_OUTSTANDING) + 1;
-
-  typedef logic [REC_W-1:0] rec_index_t;
-
-  typedef struct packed {
-    resp_kind_e  kind;
-    rec_index_t  rec;
-    drop_cause_e cause;
-    line_flags_t flags;
-  } resp_entry_t;
-
-  typedef enum logic [2:0] {
-    A_IDLE,
-    A_BUILD,
-    A_IPD,
-    A_WAIT,
-    A_DATA,
-    A_ADVANCE
-  } a_state_e;
-
-  typedef enum logic [2:0] {
-    F_IDLE,
-    F_BUILD,
-    F_FINAL,
-    F_BUSY_BUILD,
-    F_BUSY
-  } f_state_e;
 
   // ==========================================================================
   // Ring settings
@@ -112,26 +75,6 @@ module mbf_dma
       slot_count  <= i_cfg.slot_count;
     end
   end
-
-  // A slot count of zero behaves as one
-  function automatic desc_pos_t advance(desc_pos_t pos, logic [SLOT_W-1:0] count,
-                                        logic [31:0] stride);
-    desc_pos_t next;
-    next.seq = pos.seq + 1'b1;
-    if ({1'b0, pos.slot} + 1'b1 >= {1'b0, count}) begin
-      next.slot   = '0;
-      next.offset = '0;
-    end else begin
-      next.slot   = pos.slot + 1'b1;
-      next.offset = pos.offset + stride;
-    end
-    return next;
-  endfunction
-
-  function automatic logic [AXI_ADDR_W-1:0] desc_address(logic [AXI_ADDR_W-1:0] base,
-                                                         logic [SLOT_W-1:0] slot);
-    return base + {{(AXI_ADDR_W - SLOT_W - DESC_BYTE_BITS) {1'b0}}, slot, {DESC_BYTE_BITS{1'b0}}};
-  endfunction
 
   // ==========================================================================
   // Input stage and packer
@@ -223,8 +166,6 @@ module mbf_dma
 
   logic        [REC_PTR_W-1:0]                     head_r;
   logic        [REC_PTR_W-1:0]                     tail_r;
-  logic        [REC_PTR_W-1:0]                     a_ptr_r;
-  logic        [REC_PTR_W-1:0]                     f_ptr_r;
   rec_index_t                                      open_r;
   rec_index_t                                      head_index;
   rec_index_t                                      update_index;
@@ -258,465 +199,95 @@ module mbf_dma
   end
 
   // ==========================================================================
-  // Address cursor: in-progress descriptor, then data bursts
+  // Descriptor and burst issue
   // ==========================================================================
-  localparam int AHEAD_W = $clog2(2 * RECORDS) + 1;
+  logic        [REC_PTR_W-1:0] a_ptr;
+  logic        [REC_PTR_W-1:0] f_ptr;
+  rec_index_t                  a_index;
+  logic                        a_grant_data;
+  logic                        a_finish;
+  logic                        resp_room;
+  logic                        resp_push;
+  resp_entry_t                 resp_push_entry;
+  logic                        wq_ready;
+  logic                        wq_push;
+  wcmd_t                       wq_cmd;
 
-  // With a short ring the address cursor can reach a descriptor entry whose
-  // previous line still waits for its final descriptor. Its in-progress
-  // descriptor is held until that final one has been issued, or the final
-  // one would land on top of it.
-  logic [AHEAD_W-1:0] ahead_r;
-  logic               entry_free_r;
-  logic [ SLOT_W-1:0] ring_slots;
+  assign a_index = a_ptr[REC_W-1:0];
 
-  assign ring_slots = (slot_count == '0) ? SLOT_W'(1) : slot_count;
-
-  a_state_e                      a_state_r;
-  desc_pos_t                     a_pos_r;
-  rec_index_t                    a_index;
-  line_tag_t                     a_tag_r;
-  logic       [WORD_COUNT_W-1:0] a_issued_r;
-  logic                          a_second_r;
-  logic       [  AXI_ADDR_W-1:0] a_slot_addr_r;
-  logic       [  AXI_ADDR_W-1:0] a_desc_addr_r;
-  logic       [  AXI_ADDR_W-1:0] a_data_addr_r;
-  desc_t                         a_desc_r;
-  desc_t                         a_desc;
-  logic                          a_finish;
-
-  assign a_index  = a_ptr_r[REC_W-1:0];
-  assign a_finish = a_state_r == A_ADVANCE && !(rec_busy_r[a_index] && !a_second_r);
-
-  // Burst decisions take two registers: a snapshot of the record, then the
-  // request. A request is therefore held off for one cycle after each grant
-  // and after the in-progress acknowledge, when it may be out of date.
-  logic [WORD_COUNT_W-1:0] snap_words_r;
-  logic                    snap_ended_r;
-  logic                    snap_dropped_r;
-  logic [WORD_COUNT_W-1:0] snap_avail;
-  logic                    snap_full;
-  logic                    snap_some;
-  logic [  WORD_COUNT_W:0] a_issued_burst_r;
-  logic [WORD_COUNT_W-1:0] req_words_r;
-  logic [WORD_COUNT_W-1:0] req_avail_r;
-  logic [ BURST_LEN_W-1:0] req_len_r;
-  logic                    req_full_r;
-  logic                    req_data_r;
-  logic                    req_discard_r;
-  logic                    req_finish_r;
-  logic                    hold_r;
-  logic                    a_req_ok;
-  logic                    a_ipd_req;
-  logic                    a_data_req;
-  logic                    a_discard_req;
-
-  // The compares use the word counts directly, and the difference is only data
-  assign snap_avail    = snap_words_r - a_issued_r;
-  assign snap_full     = {1'b0, snap_words_r} >= a_issued_burst_r;
-  assign snap_some     = snap_words_r != a_issued_r;
-  assign a_req_ok      = a_state_r == A_DATA && !hold_r;
-  assign a_ipd_req     = a_state_r == A_IPD && entry_free_r;
-  assign a_data_req    = a_req_ok && req_data_r;
-  assign a_discard_req = a_req_ok && req_discard_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      snap_words_r   <= '0;
-      snap_ended_r   <= 1'b0;
-      snap_dropped_r <= 1'b0;
-      req_words_r    <= '0;
-      req_avail_r    <= '0;
-      req_len_r      <= '0;
-      req_full_r     <= 1'b0;
-      req_data_r     <= 1'b0;
-      req_discard_r  <= 1'b0;
-      req_finish_r   <= 1'b0;
-      entry_free_r   <= 1'b0;
-    end else begin
-      snap_words_r   <= rec_words_r[a_index];
-      snap_ended_r   <= rec_ended_r[a_index];
-      snap_dropped_r <= rec_dropped[a_index];
-      req_words_r    <= snap_words_r;
-      req_avail_r    <= snap_avail;
-      req_len_r      <= snap_full ? BURST_LEN_W'(AXI_BURST_BEATS) : snap_avail[BURST_LEN_W-1:0];
-      req_full_r     <= snap_full;
-      req_data_r     <= !snap_dropped_r && (snap_full || (snap_ended_r && snap_some));
-      req_discard_r  <= snap_dropped_r && snap_some;
-      req_finish_r   <= snap_ended_r && !snap_some;
-      entry_free_r   <= SLOT_W'(ahead_r) < ring_slots;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    a_data_addr_r <= a_slot_addr_r + {
-      {(AXI_ADDR_W - WORD_COUNT_W - WORD_BYTE_BITS) {1'b0}}, a_issued_r, {WORD_BYTE_BITS{1'b0}}
-    };
-  end
-
-  // In-progress descriptor
-  always_comb begin
-    a_desc                   = '0;
-    a_desc.seq               = a_pos_r.seq;
-    a_desc.timestamp         = i_line_ctx[a_tag_r].timestamp;
-    a_desc.index             = i_line_ctx[a_tag_r].index;
-    a_desc.state             = DESC_IN_PROGRESS;
-    a_desc.cause             = DROP_NONE;
-    a_desc.members_minus_one = i_line_cfg[a_tag_r].comp_members_minus_one;
-    a_desc.beams_minus_one   = i_line_cfg[a_tag_r].beams_minus_one;
-    a_desc.out_mode          = i_line_cfg[a_tag_r].out_mode;
-  end
-
-  // ==========================================================================
-  // Final cursor: final and BUSY descriptors
-  // ==========================================================================
-  // Descriptors use a few fields of the line's context and settings
-  // verilator lint_off UNUSEDSIGNAL
-  line_ctx_t                     f_ctx;
-  line_cfg_t                     f_cfg;
-  // verilator lint_on UNUSEDSIGNAL
-  f_state_e                      f_state_r;
-  desc_pos_t                     f_pos_r;
-  rec_index_t                    f_index;
-  line_tag_t                     f_tag_r;
-  logic                          f_ready;
-  logic                          f_req;
-  line_status_t                  f_status;
-  drop_cause_e                   f_local_cause;
-  drop_cause_e                   f_cause;
-  desc_t                         f_final_desc;
-  desc_t                         f_busy_desc;
-  desc_t                         f_desc_r;
-  logic         [AXI_ADDR_W-1:0] f_addr_r;
-  drop_cause_e                   f_cause_r;
-  line_flags_t                   f_flags_r;
-
-  assign f_index = f_ptr_r[REC_W-1:0];
-  assign f_req = f_state_r == F_FINAL || f_state_r == F_BUSY;
-  assign f_ready = (f_ptr_r != a_ptr_r) && rec_issue_done_r[f_index] &&
-      (rec_outstanding_r[f_index] == '0) && !rec_event_r[f_index];
-
-  always_comb begin
-    f_ctx    = i_line_ctx[f_tag_r];
-    f_cfg    = i_line_cfg[f_tag_r];
-    f_status = i_line_status[f_tag_r];
-
-    // The context store may not yet hold this unit's own drop, so the local
-    // cause stands in when it shows none.
-    if (rec_cause_r[f_index] != DROP_NONE) begin
-      f_local_cause = rec_cause_r[f_index];
-    end else if (rec_axi_error_r[f_index]) begin
-      f_local_cause = DROP_AXI;
-    end else begin
-      f_local_cause = DROP_NONE;
-    end
-
-    // A token that closes an abandoned compounding group carries its cause
-    // in the status, not in the context
-    if (rec_token_r[f_index]) begin
-      f_cause = (f_ctx.cause != DROP_NONE) ? f_ctx.cause : f_status.cause;
-    end else if (f_status.cause != DROP_NONE) begin
-      f_cause = f_status.cause;
-    end else begin
-      f_cause = f_local_cause;
-    end
-
-    f_final_desc                 = '0;
-    f_final_desc.seq             = f_pos_r.seq;
-    f_final_desc.timestamp       = f_ctx.timestamp;
-    f_final_desc.index           = f_ctx.index;
-    f_final_desc.samples         = rec_samples_r[f_index];
-    f_final_desc.overrange_count = f_status.overrange_count;
-    f_final_desc.flags           = f_status.flags;
-    f_final_desc.cause           = f_cause;
-    if (rec_token_r[f_index]) begin
-      f_final_desc.state = DESC_DROPPED;
-    end else begin
-      f_final_desc.state             = (f_cause == DROP_NONE) ? DESC_COMPLETE : DESC_DROPPED;
-      f_final_desc.members_minus_one = f_cfg.comp_members_minus_one;
-      f_final_desc.beams_minus_one   = f_cfg.beams_minus_one;
-      f_final_desc.out_mode          = f_cfg.out_mode;
-    end
-
-    // The run count of rejected triggers takes the overrange count field
-    f_busy_desc                 = '0;
-    f_busy_desc.seq             = f_pos_r.seq;
-    f_busy_desc.timestamp       = f_ctx.reject_timestamp;
-    f_busy_desc.index           = f_ctx.reject_index;
-    f_busy_desc.overrange_count = OVR_COUNT_W'(f_ctx.rejects);
-    f_busy_desc.state           = DESC_DROPPED;
-    f_busy_desc.cause           = DROP_BUSY;
-  end
-
-  // ==========================================================================
-  // Issue arbitration, address channel and response queue
-  // ==========================================================================
-  logic                         aw_free;
-  logic                         aw_ok;
-  logic                         wq_ready;
-  logic                         f_grant;
-  logic                         a_grant_ipd;
-  logic                         a_grant_data;
-  logic                         a_grant_discard;
-  logic                         aw_load;
-  logic                         awvalid_r;
-  logic        [AXI_ADDR_W-1:0] awaddr_r;
-  logic        [           7:0] awlen_r;
-  logic        [AXI_ADDR_W-1:0] aw_addr;
-  logic        [           7:0] aw_len;
-  logic                         wq_push;
-  wcmd_t                        wq_cmd;
-
-  resp_entry_t [RESP_DEPTH-1:0] resp_r;
-  logic        [RESP_PTR_W-1:0] resp_wr_r;
-  logic        [RESP_PTR_W-1:0] resp_rd_r;
-  logic        [RESP_PTR_W-1:0] resp_count;
-  resp_entry_t                  resp_push_entry;
-  resp_entry_t                  b_entry;
-  logic                         b_fire;
-  logic                         b_error;
-  logic                         bready_r;
-
-  assign resp_count      = resp_wr_r - resp_rd_r;
-  assign aw_free         = !awvalid_r || i_awready;
-  assign aw_ok           = aw_free && (resp_count < RESP_PTR_W'(RESP_DEPTH)) && wq_ready;
-
-  assign f_grant         = f_req && aw_ok;
-  assign a_grant_ipd     = a_ipd_req && aw_ok && !f_req;
-  assign a_grant_data    = a_data_req && aw_ok && !f_req;
-  assign a_grant_discard = a_discard_req && wq_ready && !f_req;
-  assign aw_load         = f_grant || a_grant_ipd || a_grant_data;
-  assign wq_push         = aw_load || a_grant_discard;
-
-  // Payloads are chosen by registered state alone, so a grant only enables
-  // the writes.
-  always_comb begin
-    wq_cmd          = '0;
-    resp_push_entry = '0;
-    aw_addr         = a_data_addr_r;
-    aw_len          = 8'(req_len_r - 1'b1);
-    if (f_req) begin
-      wq_cmd.kind           = WCMD_DESC;
-      wq_cmd.payload        = f_desc_r;
-      aw_addr               = f_addr_r;
-      aw_len                = '0;
-      resp_push_entry.kind  = (f_state_r == F_BUSY) ? RESP_BUSY : RESP_FINAL;
-      resp_push_entry.rec   = f_index;
-      resp_push_entry.cause = f_cause_r;
-      resp_push_entry.flags = f_flags_r;
-    end else if (a_state_r == A_IPD) begin
-      wq_cmd.kind          = WCMD_DESC;
-      wq_cmd.payload       = a_desc_r;
-      aw_addr              = a_desc_addr_r;
-      aw_len               = '0;
-      resp_push_entry.kind = RESP_IPD;
-      resp_push_entry.rec  = a_index;
-    end else if (req_data_r) begin
-      wq_cmd.kind          = WCMD_DATA;
-      wq_cmd.payload       = AXI_DATA_W'(req_len_r);
-      resp_push_entry.kind = RESP_DATA;
-      resp_push_entry.rec  = a_index;
-    end else begin
-      wq_cmd.kind    = WCMD_DISCARD;
-      wq_cmd.payload = AXI_DATA_W'(req_avail_r);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      awvalid_r <= 1'b0;
-      awaddr_r  <= '0;
-      awlen_r   <= '0;
-    end else if (aw_free) begin
-      awvalid_r <= aw_load;
-      awaddr_r  <= aw_addr;
-      awlen_r   <= aw_len;
-    end
-  end
+  mbf_dma_issue u_issue (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_line_ctx       (i_line_ctx),
+      .i_line_cfg       (i_line_cfg),
+      .i_line_status    (i_line_status),
+      .i_ring_base      (ring_base),
+      .i_slot_stride    (slot_stride),
+      .i_desc_base      (desc_base),
+      .i_slot_count     (slot_count),
+      .i_head           (head_r),
+      .i_rec_tag        (rec_tag_r),
+      .i_rec_token      (rec_token_r),
+      .i_rec_busy       (rec_busy_r),
+      .i_rec_restart    (rec_restart_r),
+      .i_rec_ended      (rec_ended_r),
+      .i_rec_dropped    (rec_dropped),
+      .i_rec_axi_error  (rec_axi_error_r),
+      .i_rec_ipd_acked  (rec_ipd_acked_r),
+      .i_rec_issue_done (rec_issue_done_r),
+      .i_rec_event      (rec_event_r),
+      .i_rec_words      (rec_words_r),
+      .i_rec_samples    (rec_samples_r),
+      .i_rec_cause      (rec_cause_r),
+      .i_rec_outstanding(rec_outstanding_r),
+      .o_issue_ptr      (a_ptr),
+      .o_final_ptr      (f_ptr),
+      .o_data_grant     (a_grant_data),
+      .o_issue_done     (a_finish),
+      .i_resp_room      (resp_room),
+      .o_resp_push      (resp_push),
+      .o_resp_entry     (resp_push_entry),
+      .i_wq_ready       (wq_ready),
+      .o_wq_push        (wq_push),
+      .o_wq_cmd         (wq_cmd),
+      .o_awaddr         (o_awaddr),
+      .o_awlen          (o_awlen),
+      .o_awvalid        (o_awvalid),
+      .i_awready        (i_awready)
+  );
 
   assign o_awid    = '0;
-  assign o_awaddr  = awaddr_r;
-  assign o_awlen   = awlen_r;
   assign o_awsize  = AXI_SIZE_16B;
   assign o_awburst = AXI_BURST_INCR;
   assign o_awlock  = 1'b0;
   assign o_awcache = AXI_CACHE_NONBUF;
   assign o_awprot  = 3'b000;
   assign o_awqos   = 4'd0;
-  assign o_awvalid = awvalid_r;
 
   // ==========================================================================
-  // Cursor state
+  // Write-response queue
   // ==========================================================================
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ahead_r <= '0;
-    end else begin
-      ahead_r <= ahead_r + AHEAD_W'(a_state_r == A_ADVANCE) - AHEAD_W'(f_grant);
-    end
-  end
+  logic       b_fire;
+  logic       b_error;
+  resp_kind_e b_kind;
+  rec_index_t b_rec;
 
-  // The addresses follow the position every cycle, and the position holds
-  // while they are used
-  always_ff @(posedge i_clk) begin
-    a_desc_addr_r <= desc_address(desc_base, a_pos_r.slot);
-    a_slot_addr_r <= ring_base + a_pos_r.offset;
-    f_addr_r      <= desc_address(desc_base, f_pos_r.slot);
-    if (a_state_r == A_BUILD) begin
-      a_desc_r <= a_desc;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      a_state_r        <= A_IDLE;
-      a_pos_r          <= '0;
-      a_tag_r          <= '0;
-      a_issued_r       <= '0;
-      a_issued_burst_r <= (WORD_COUNT_W + 1)'(AXI_BURST_BEATS);
-      a_second_r       <= 1'b0;
-      a_ptr_r          <= '0;
-      hold_r           <= 1'b0;
-    end else begin
-      hold_r <= a_grant_data || a_grant_discard;
-      case (a_state_r)
-        A_IDLE: begin
-          if (a_ptr_r != head_r) begin
-            if (rec_restart_r[a_index]) begin
-              a_pos_r <= '0;
-            end
-            a_tag_r    <= rec_tag_r[a_index];
-            a_issued_r <= '0;
-            a_issued_burst_r <= (WORD_COUNT_W + 1)'(AXI_BURST_BEATS);
-            a_second_r <= 1'b0;
-            a_state_r  <= rec_token_r[a_index] ? A_ADVANCE : A_BUILD;
-          end
-        end
-        A_BUILD: begin
-          a_state_r <= A_IPD;
-        end
-        A_IPD: begin
-          if (a_grant_ipd) begin
-            a_state_r <= A_WAIT;
-          end
-        end
-        A_WAIT: begin
-          if (rec_ipd_acked_r[a_index]) begin
-            hold_r    <= 1'b1;
-            a_state_r <= A_DATA;
-          end
-        end
-        A_DATA: begin
-          // A burst shorter than 16 or a discard takes every word buffered
-          if (a_grant_data && req_full_r) begin
-            a_issued_r       <= a_issued_burst_r[WORD_COUNT_W-1:0];
-            a_issued_burst_r <= a_issued_burst_r + (WORD_COUNT_W + 1)'(AXI_BURST_BEATS);
-          end else if (a_grant_data || a_grant_discard) begin
-            a_issued_r       <= req_words_r;
-            a_issued_burst_r <= {1'b0, req_words_r} + (WORD_COUNT_W + 1)'(AXI_BURST_BEATS);
-          end else if (a_req_ok && req_finish_r) begin
-            a_state_r <= A_ADVANCE;
-          end
-        end
-        A_ADVANCE: begin
-          a_pos_r    <= advance(a_pos_r, slot_count, slot_stride);
-          a_second_r <= 1'b1;
-          if (a_finish) begin
-            a_ptr_r   <= a_ptr_r + 1'b1;
-            a_state_r <= A_IDLE;
-          end
-        end
-        default: a_state_r <= A_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    case (f_state_r)
-      F_BUILD: begin
-        f_desc_r  <= f_final_desc;
-        f_cause_r <= f_cause;
-        f_flags_r <= f_status.flags;
-      end
-      F_BUSY_BUILD: begin
-        f_desc_r  <= f_busy_desc;
-        f_cause_r <= DROP_BUSY;
-        f_flags_r <= '0;
-      end
-      default: ;
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      f_state_r <= F_IDLE;
-      f_pos_r   <= '0;
-      f_tag_r   <= '0;
-      f_ptr_r   <= '0;
-    end else begin
-      case (f_state_r)
-        F_IDLE: begin
-          if (f_ready) begin
-            if (rec_restart_r[f_index]) begin
-              f_pos_r <= '0;
-            end
-            f_tag_r   <= rec_tag_r[f_index];
-            f_state_r <= F_BUILD;
-          end
-        end
-        F_BUILD: begin
-          f_state_r <= F_FINAL;
-        end
-        F_FINAL: begin
-          if (f_grant) begin
-            f_pos_r <= advance(f_pos_r, slot_count, slot_stride);
-            if (rec_busy_r[f_index]) begin
-              f_state_r <= F_BUSY_BUILD;
-            end else begin
-              f_ptr_r   <= f_ptr_r + 1'b1;
-              f_state_r <= F_IDLE;
-            end
-          end
-        end
-        F_BUSY_BUILD: begin
-          f_state_r <= F_BUSY;
-        end
-        F_BUSY: begin
-          if (f_grant) begin
-            f_pos_r   <= advance(f_pos_r, slot_count, slot_stride);
-            f_ptr_r   <= f_ptr_r + 1'b1;
-            f_state_r <= F_IDLE;
-          end
-        end
-        default: f_state_r <= F_IDLE;
-      endcase
-    end
-  end
-
-  // Write responses come back in issue order on the single ID
-  assign b_fire  = i_bvalid && bready_r;
-  assign b_error = i_bresp[1];
-  assign b_entry = resp_r[resp_rd_r[RESP_PTR_W-2:0]];
-
-  always_ff @(posedge i_clk) begin
-    if (resp_count < RESP_PTR_W'(RESP_DEPTH)) begin
-      resp_r[resp_wr_r[RESP_PTR_W-2:0]] <= resp_push_entry;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      resp_wr_r <= '0;
-      resp_rd_r <= '0;
-      bready_r  <= 1'b0;
-    end else begin
-      resp_wr_r <= resp_wr_r + RESP_PTR_W'(aw_load);
-      resp_rd_r <= resp_rd_r + RESP_PTR_W'(b_fire);
-      bready_r  <= 1'b1;
-    end
-  end
-
-  assign o_bready = bready_r;
+  mbf_dma_resp u_resp (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (resp_push),
+      .i_push_entry(resp_push_entry),
+      .o_room      (resp_room),
+      .i_bid       (i_bid),
+      .i_bresp     (i_bresp),
+      .i_bvalid    (i_bvalid),
+      .o_bready    (o_bready),
+      .o_fire      (b_fire),
+      .o_error     (b_error),
+      .o_kind      (b_kind),
+      .o_rec       (b_rec),
+      .o_desc_event(o_desc_event)
+  );
 
   // ==========================================================================
   // Write-data channel
@@ -770,11 +341,11 @@ module mbf_dma
     for (int r = 0; r < RECORDS; r++) begin
       alloc_vec[r] = pk_open && head_index == rec_index_t'(r);
       update_vec[r] = pk_update && update_index == rec_index_t'(r);
-      ipd_ack_vec[r] = b_fire && b_entry.kind == RESP_IPD && b_entry.rec == rec_index_t'(r);
-      axi_error_vec[r]   = b_fire && b_error && b_entry.rec == rec_index_t'(r) &&
-          (b_entry.kind == RESP_IPD || b_entry.kind == RESP_DATA);
+      ipd_ack_vec[r] = b_fire && b_kind == RESP_IPD && b_rec == rec_index_t'(r);
+      axi_error_vec[r]   = b_fire && b_error && b_rec == rec_index_t'(r) &&
+          (b_kind == RESP_IPD || b_kind == RESP_DATA);
       data_inc_vec[r] = a_grant_data && a_index == rec_index_t'(r);
-      data_dec_vec[r] = b_fire && b_entry.kind == RESP_DATA && b_entry.rec == rec_index_t'(r);
+      data_dec_vec[r] = b_fire && b_kind == RESP_DATA && b_rec == rec_index_t'(r);
       issue_done_vec[r] = a_finish && a_index == rec_index_t'(r);
       event_set_vec[r] = (update_vec[r] && pk_overflow) || (axi_error_vec[r] && !rec_dropped[r]);
       event_clear_vec[r] = event_fire && event_index == rec_index_t'(r);
@@ -783,11 +354,10 @@ module mbf_dma
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rec_tag_r     <= '0;
-      rec_token_r   <= '0;
-      rec_busy_r    <= '0;
-      rec_words_r   <= '0;
-      rec_samples_r <= '0;
+      rec_tag_r   <= '0;
+      rec_token_r <= '0;
+      rec_busy_r  <= '0;
+      rec_words_r <= '0;
     end else begin
       for (int r = 0; r < RECORDS; r++) begin
         if (alloc_vec[r]) begin
@@ -796,9 +366,18 @@ module mbf_dma
           rec_busy_r[r]  <= pk_open_busy;
         end
         if (update_vec[r]) begin
-          rec_words_r[r]   <= pk_words;
-          rec_samples_r[r] <= pk_samples;
+          rec_words_r[r] <= pk_words;
         end
+      end
+    end
+  end
+
+  // Sample counts reach only the final descriptor, which is built after the
+  // record has been written, so they take no reset.
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < RECORDS; r++) begin
+      if (update_vec[r]) begin
+        rec_samples_r[r] <= pk_samples;
       end
     end
   end
@@ -853,8 +432,8 @@ module mbf_dma
   // ==========================================================================
   // Record pointers, events and releases
   // ==========================================================================
-  assign release_fire = b_fire && ((b_entry.kind == RESP_FINAL && !rec_busy_r[b_entry.rec]) ||
-      b_entry.kind == RESP_BUSY);
+  assign release_fire = b_fire && ((b_kind == RESP_FINAL && !rec_busy_r[b_rec]) ||
+      b_kind == RESP_BUSY);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -862,7 +441,6 @@ module mbf_dma
       tail_r          <= '0;
       open_r          <= '0;
       o_event         <= '0;
-      o_desc_event    <= '0;
       o_release_valid <= 1'b0;
       o_release_tag   <= '0;
     end else begin
@@ -881,16 +459,8 @@ module mbf_dma
         o_event.cause <= (rec_cause_r[event_index] == DROP_OVERFLOW) ? DROP_OVERFLOW : DROP_AXI;
       end
 
-      o_desc_event       <= '0;
-      o_desc_event.valid <= b_fire && (b_entry.kind == RESP_FINAL || b_entry.kind == RESP_BUSY);
-      if (b_fire) begin
-        o_desc_event.cause      <= b_entry.cause;
-        o_desc_event.desc_error <= b_error;
-        o_desc_event.flags      <= b_entry.flags;
-      end
-
       o_release_valid <= release_fire;
-      o_release_tag   <= rec_tag_r[b_entry.rec];
+      o_release_tag   <= rec_tag_r[b_rec];
     end
   end
 
@@ -908,22 +478,9 @@ module mbf_dma
     end
   end
 
-  a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_awvalid && !i_awready |=> o_awvalid && $stable(
-      o_awaddr
-  ) && $stable(
-      o_awlen
-  ));
-
   a_outstanding_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      aw_open_r <= (OUTSTANDING_W + 1)'(AXI_MAX_OUTSTANDING) &&
-      resp_count <= RESP_PTR_W'(RESP_DEPTH));
-
-  a_response_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_bvalid |-> resp_count != '0 && i_bid == '0);
+      aw_open_r <= (OUTSTANDING_W + 1)'(AXI_MAX_OUTSTANDING));
 
   a_record_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -947,32 +504,14 @@ module mbf_dma
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       a_grant_data |-> rec_ipd_acked_r[a_index] && !ipd_error_r[a_index]);
 
-  a_entry_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      a_grant_ipd |-> SLOT_W'(ahead_r) < ring_slots);
-
-  a_final_after_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      f_grant && f_state_r == F_FINAL |->
-      rec_issue_done_r[f_index] && rec_outstanding_r[f_index] == '0);
-
   a_release_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      release_fire |-> b_entry.rec == tail_r[REC_W-1:0] && tail_r != f_ptr_r);
-
-  a_token_has_cause :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      f_grant && f_state_r == F_FINAL && rec_token_r[f_index] |-> f_cause != DROP_NONE);
-
-  a_ahead_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ahead_r <= AHEAD_W'(2 * RECORDS) && !(f_grant && ahead_r == '0 && a_state_r != A_ADVANCE));
+      release_fire |-> b_rec == tail_r[REC_W-1:0] && tail_r != f_ptr);
 
   a_cursor_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      REC_PTR_W'(a_ptr_r - f_ptr_r) <= REC_PTR_W'(head_r - f_ptr_r) &&
-      REC_PTR_W'(f_ptr_r - tail_r) <= REC_PTR_W'(head_r - tail_r));
+      REC_PTR_W'(a_ptr - f_ptr) <= REC_PTR_W'(head_r - f_ptr) &&
+      REC_PTR_W'(f_ptr - tail_r) <= REC_PTR_W'(head_r - tail_r));
 `endif
 
 endmodule
-

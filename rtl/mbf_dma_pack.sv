@@ -147,10 +147,16 @@ module mbf_dma_pack
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      occ_r   <= '0;
-      carry_r <= '0;
+      occ_r <= '0;
     end else if (in_valid_r) begin
       occ_r <= last ? 2'd0 : remain;
+    end
+  end
+
+  // The carry lanes are data, read only behind a line start, so they take no
+  // reset. A reset here sat on the slowest path from the late reset input.
+  always_ff @(posedge i_clk) begin
+    if (in_valid_r) begin
       carry_r <= last ? '0 : (full ? combined[COMBINED_LANES-1:WORD_LANES] :
                                      combined[CARRY_LANES-1:0]);
     end

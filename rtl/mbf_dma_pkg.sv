@@ -89,4 +89,24 @@ package mbf_dma_pkg;
     RESP_BUSY  = 2'd3
   } resp_kind_e;
 
+  // --------------------------------------------------------------------------
+  // Line records and the response queue
+  // --------------------------------------------------------------------------
+  // One line record per tag, so a record is always free for a new line
+  localparam int RECORDS = LINE_TAGS;
+  localparam int REC_W = $clog2(RECORDS);
+  localparam int REC_PTR_W = REC_W + 1;
+  localparam int RESP_DEPTH = AXI_MAX_OUTSTANDING;
+  localparam int RESP_PTR_W = $clog2(RESP_DEPTH) + 1;
+  localparam int OUTSTANDING_W = $clog2(AXI_MAX_OUTSTANDING) + 1;
+
+  typedef logic [REC_W-1:0] rec_index_t;
+
+  typedef struct packed {
+    resp_kind_e  kind;
+    rec_index_t  rec;
+    drop_cause_e cause;
+    line_flags_t flags;
+  } resp_entry_t;
+
 endpackage
