@@ -1,0 +1,989 @@
+// ============================================================================
+// tb_dbuf.sv : delay buffer unit test against a sample-level model
+// ============================================================================
+
+module tb_dbuf;
+  import mbf_pkg::*;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+  localparam int CYCLE_LIMIT = 300000;
+  localparam int HISTORY = 16384;
+  localparam int SETTLE = 24;
+  localparam int SWITCH_LIMIT = 16;
+  localparam int SWITCH_PRELOADED = 8;
+  localparam int SWITCH_UNLOADED = 10;
+  localparam int LOST_MARGIN = 40;
+  localparam int SAFE_MARGIN = 8;
+
+  localparam int KIND_BEAM = 0;
+  localparam int KIND_TAP = 1;
+  localparam int KIND_TOKEN = 2;
+
+  localparam int NEXT_EARLY = 0;
+  localparam int NEXT_NONE = 1;
+  localparam int NEXT_LATE = 2;
+
+  // ==========================================================================
+  // Clock, reset, watchdog
+  // ==========================================================================
+  logic clk;
+  logic rst_n;
+  int   cycle = 0;
+  int   errors;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CYCLE_LIMIT) begin
+      $display("FAIL tb_dbuf watchdog at cycle %0d", cycle);
+      $fatal(1, "FAIL tb_dbuf watchdog");
+    end
+  end
+
+
+  task automatic fail(input string text);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR cycle %0d: %s", cycle, text);
+    end
+  endtask
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+  logic                                               adc_valid;
+  timestamp_t                                         adc_index;
+  ring_sample_t [    NUM_CHANNELS-1:0]                adc_samples;
+  logic         [     GAP_COUNT_W-1:0]                gap_count;
+  logic                                               next_valid;
+  timestamp_t                                         next_ts;
+  ptr_t         [    NUM_CHANNELS-1:0][NUM_BEAMS-1:0] next_ptr;
+  logic                                               front_valid;
+  marker_t                                            front_marker;
+  timestamp_t                                         line_ts;
+  logic         [     GAP_COUNT_W-1:0]                line_gaps;
+  logic                                               line_tap;
+  logic         [NUM_TAP_CHANNELS-1:0][CHANNEL_W-1:0] tap_channels;
+  ptr_t         [    NUM_CHANNELS-1:0][NUM_BEAMS-1:0] ptr;
+  logic         [    NUM_CHANNELS-1:0][NUM_BEAMS-1:0] active;
+  logic                                               advance;
+  logic                                               ready;
+  logic                                               apod_ready;
+  logic                                               out_valid;
+  marker_t                                            out_marker;
+  ring_sample_t [    NUM_CHANNELS-1:0][NUM_BEAMS-1:0] out_sample;
+  logic                                               tap_valid;
+  marker_t                                            tap_marker;
+  ring_sample_t [NUM_TAP_CHANNELS-1:0]                tap_samples;
+  line_event_t                                        line_event;
+
+  assign advance = front_valid && ready && apod_ready;
+
+  mbf_dbuf u_dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_valid            (adc_valid),
+      .i_index            (adc_index),
+      .i_samples          (adc_samples),
+      .i_gap_count        (gap_count),
+      .i_next_valid       (next_valid),
+      .i_next_ts          (next_ts),
+      .i_next_ptr         (next_ptr),
+      .i_front_valid      (front_valid),
+      .i_front_marker     (front_marker),
+      .i_line_ts          (line_ts),
+      .i_line_gaps        (line_gaps),
+      .i_line_tap         (line_tap),
+      .i_line_tap_channels(tap_channels),
+      .i_ptr              (ptr),
+      .i_active           (active),
+      .i_advance          (advance),
+      .o_ready            (ready),
+      .o_valid            (out_valid),
+      .o_marker           (out_marker),
+      .o_sample           (out_sample),
+      .o_tap_valid        (tap_valid),
+      .o_tap_marker       (tap_marker),
+      .o_tap_samples      (tap_samples),
+      .o_event            (line_event)
+  );
+
+  // ==========================================================================
+  // Sample source
+  // ==========================================================================
+  function automatic ring_sample_t sample_of(int channel, timestamp_t index);
+    logic [31:0] hash;
+    ring_sample_t sample;
+    hash             = index * 32'h9E37_79B1 ^ (32'(channel) * 32'h85EB_CA77);
+    hash             = hash ^ (hash >> 15);
+    hash             = hash * 32'h2C1B_3C6D;
+    hash             = hash ^ (hash >> 12);
+    sample.value     = hash[14:0];
+    sample.overrange = (hash[31:26] == 6'd0);
+    return sample;
+  endfunction
+
+  timestamp_t adc_count;
+  int         adc_gap_percent;
+  int         delivered_cycle [HISTORY];
+  logic       adc_last_valid;
+
+  initial begin
+    adc_valid       = 1'b0;
+    adc_index       = '0;
+    adc_samples     = '0;
+    gap_count       = '0;
+    adc_count       = '0;
+    adc_gap_percent = 0;
+    adc_last_valid  = 1'b0;
+  end
+
+  // Drive on the falling edge, sample on the rising edge
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      adc_valid <= 1'b0;
+    end else begin
+      logic valid;
+      valid = ($urandom_range(99) >= adc_gap_percent);
+      if (valid) begin
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          adc_samples[c] <= sample_of(c, adc_count);
+        end
+        adc_index <= adc_count;
+        delivered_cycle[adc_count%HISTORY] = cycle;
+        adc_count                          = adc_count + 1;
+      end else if (adc_last_valid) begin
+        gap_count <= gap_count + 1'b1;
+      end
+      adc_valid <= valid;
+      adc_last_valid = valid;
+    end
+  end
+
+  // Word containing the sample complete for at least age cycles
+  function automatic bit settled(timestamp_t index, int age);
+    timestamp_t last;
+    last = index | timestamp_t'(RING_WORD_SAMPLES - 1);
+    if (last >= adc_count) begin
+      return 1'b0;
+    end
+    if (adc_count - last >= timestamp_t'(HISTORY / 2)) begin
+      return 1'b1;
+    end
+    return (cycle - delivered_cycle[last%HISTORY]) >= age;
+  endfunction
+
+  // ==========================================================================
+  // Line descriptions
+  // ==========================================================================
+  typedef struct {
+    int                                         kind;
+    line_tag_t                                  tag;
+    timestamp_t                                 ts;
+    int                                         ts_offset;
+    bit                                         ts_set;
+    int                                         length;
+    int                                         start;
+    int                                         spread;
+    int                                         rate;
+    int                                         next_mode;
+    int                                         idle;
+    int                                         idle_before;
+    int                                         trigger_cycle;
+    int                                         drift_channel;
+    int                                         drift_beam;
+    bit                                         drift_needed;
+    int                                         far_channel;
+    bit                                         expect_overrun;
+    logic [GAP_COUNT_W-1:0]                     gaps;
+    logic [NUM_TAP_CHANNELS-1:0][CHANNEL_W-1:0] taps;
+    int                                         seed;
+  } line_t;
+
+  line_t     line_queue  [$];
+  line_tag_t tag_counter;
+
+  initial tag_counter = '0;
+
+  function automatic line_t new_line(int kind);
+    line_t line;
+    line.kind           = kind;
+    line.tag            = tag_counter;
+    line.ts             = '0;
+    line.ts_offset      = 0;
+    line.ts_set         = 1'b0;
+    line.length         = 64 + $urandom_range(192);
+    line.start          = 20 + $urandom_range(120);
+    line.spread         = 12;
+    line.rate           = 60 + $urandom_range(40);
+    line.next_mode      = NEXT_EARLY;
+    line.idle           = $urandom_range(3);
+    line.drift_channel  = -1;
+    line.drift_beam     = 0;
+    line.drift_needed   = 1'b0;
+    line.far_channel    = -1;
+    line.expect_overrun = 1'b0;
+    line.gaps           = gap_count;
+    line.seed           = int'($urandom);
+    for (int t = 0; t < NUM_TAP_CHANNELS; t++) begin
+      line.taps[t] = CHANNEL_W'($urandom_range(NUM_CHANNELS - 1));
+    end
+    tag_counter = tag_counter + 1'b1;
+    return line;
+  endfunction
+
+  function automatic int unsigned mix(int unsigned seed, int unsigned key);
+    int unsigned hash;
+    hash = seed ^ (key * 32'h9E37_79B1);
+    hash = hash ^ (hash >> 16);
+    hash = hash * 32'h7FEB_352D;
+    hash = hash ^ (hash >> 15);
+    hash = hash * 32'h846C_A68B;
+    return hash ^ (hash >> 16);
+  endfunction
+
+  // The trigger is taken when the line reaches the head of the firing queue
+  function automatic void trigger_head();
+    line_t line;
+    line = line_queue[0];
+    if (!line.ts_set) begin
+      line.ts            = adc_count + timestamp_t'(line.ts_offset);
+      line.gaps          = gap_count;
+      line.ts_set        = 1'b1;
+      line.trigger_cycle = cycle;
+      line_queue[0]      = line;
+    end
+  endfunction
+
+  // Initial pointers of a line, a function of its description only
+  function automatic void start_pointers(input line_t line,
+                                         output ptr_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] start);
+    int seed;
+    seed = line.seed;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      int channel_start;
+      int zero_beam;
+      channel_start = line.start + int'(mix(seed, c) % 48);
+      zero_beam     = int'(mix(seed, 1000 + c) % NUM_BEAMS);
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        int offset;
+        offset = (b == zero_beam) ? 0 : int'(mix(seed, 2000 + c * 4 + b) % (line.spread + 1));
+        if (line.kind == KIND_TAP) begin
+          start[c][b] = ptr_t'(line.start + ((b == 0) ? 0 : offset % 9));
+        end else if (line.kind == KIND_TOKEN) begin
+          start[c][b] = ptr_t'(mix(seed, 3000 + c * 4 + b));
+        end else if (c == line.far_channel) begin
+          start[c][b] = ptr_t'(line.start + 600 + offset);
+        end else begin
+          start[c][b] = ptr_t'(channel_start + offset);
+        end
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Front model
+  // ==========================================================================
+  line_t                                   current;
+  bit                                      current_valid;
+  int                                      beat_index;
+  int                                      present_cycle;
+  int                                      idle_left;
+  int                                      next_delay;
+  bit                                      start_advanced;
+  int                                      apod_stall_percent;
+  int                                      lines_done;
+  int                                      switch_worst;
+  int                                      switch_cost;
+  int                                      stall_cycles;
+  int                                      empty_cycles;
+  int                                      preload_worst;
+  int                                      preload_lines;
+  int                                      mode_worst         [2];
+  bit                                      next_preloaded;
+  ptr_t  [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] head_start;
+
+  initial begin
+    front_valid        = 1'b0;
+    front_marker       = '0;
+    line_ts            = '0;
+    line_gaps          = '0;
+    line_tap           = 1'b0;
+    tap_channels       = '0;
+    ptr                = '0;
+    active             = '0;
+    next_valid         = 1'b0;
+    next_ts            = '0;
+    next_ptr           = '0;
+    apod_ready         = 1'b1;
+    current_valid      = 1'b0;
+    idle_left          = 0;
+    next_delay         = 0;
+    start_advanced     = 1'b0;
+    apod_stall_percent = 0;
+    lines_done         = 0;
+    switch_worst       = 0;
+    switch_cost        = 0;
+    stall_cycles       = 0;
+    empty_cycles       = 0;
+    preload_worst      = 0;
+    preload_lines      = 0;
+  end
+
+  function automatic void new_active(input line_t line);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        active[c][b] = ($urandom_range(99) < 70);
+        if (c == line.far_channel) begin
+          active[c][b] = 1'b0;
+        end
+        if ((c == line.drift_channel) && (b == line.drift_beam)) begin
+          active[c][b] = line.drift_needed;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void present_beat();
+    front_valid = 1'b1;
+    front_marker.start = (beat_index == 0);
+    front_marker.last = (beat_index == current.length - 1);
+    front_marker.token = (current.kind == KIND_TOKEN);
+    front_marker.tag = current.tag;
+    line_ts = current.ts;
+    line_gaps = current.gaps;
+    line_tap = (current.kind == KIND_TAP) || ((current.kind == KIND_TOKEN) && current.seed[0]);
+    tap_channels = current.taps;
+  endfunction
+
+  // Pointers move by 0 or 1; pairs stay inside the window except the drift pair
+  function automatic void step_pointers();
+    ptr_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] next;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      ptr_t low;
+      low = ptr[c][0];
+      for (int b = 1; b < NUM_BEAMS; b++) begin
+        if (ptr[c][b] < low) low = ptr[c][b];
+      end
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        bit move;
+        if (current.kind == KIND_TAP) begin
+          move = 1'b1;
+        end else if ((c == current.drift_channel) && (b == current.drift_beam)
+                     && (beat_index < current.length / 2)) begin
+          move = (int'(ptr[c][b]) - int'(low) < 24);
+        end else begin
+          move = ($urandom_range(99) < current.rate) && (int'(ptr[c][b]) + 1 - int'(low) <= 15);
+        end
+        next[c][b] = ptr[c][b] + ptr_t'(move);
+      end
+    end
+    ptr = next;
+  endfunction
+
+  // Next-line port as the delay engine shows it after its own setup time
+  task automatic drive_next();
+    bit show;
+    line_t head;
+    show = 1'b0;
+    if (current_valid && !start_advanced && (current.kind != KIND_TOKEN)) begin
+      head = current;
+      show = (current.next_mode == NEXT_EARLY)
+          || ((current.next_mode == NEXT_LATE) && (cycle - present_cycle >= 3));
+    end else if ((line_queue.size() != 0) && (next_delay == 0)) begin
+      trigger_head();
+      head = line_queue[0];
+      show = (head.kind != KIND_TOKEN) && (head.next_mode == NEXT_EARLY);
+    end
+    if (show) begin
+      start_pointers(head, head_start);
+      next_valid = 1'b1;
+      next_ts    = head.ts;
+      next_ptr   = head_start;
+    end else begin
+      next_valid = 1'b0;
+      next_ts    = timestamp_t'($urandom);
+      next_ptr   = '0;
+    end
+  endtask
+
+  bit advanced_r;
+  always @(posedge clk) advanced_r <= advance;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (next_delay > 0) next_delay--;
+      if (advanced_r) begin
+        if (beat_index == 0) begin
+          start_advanced = 1'b1;
+          next_delay     = 20 + $urandom_range(60);
+        end
+        beat_index++;
+        if (beat_index == current.length) begin
+          current_valid = 1'b0;
+          front_valid   = 1'b0;
+          lines_done++;
+          idle_left = current.idle;
+        end else begin
+          present_beat();
+          step_pointers();
+          if (beat_index % WINDOW_SAMPLES == 0) new_active(current);
+        end
+      end
+      if (!current_valid) begin
+        empty_cycles++;
+        if (idle_left > 0) begin
+          idle_left--;
+        end else if (line_queue.size() != 0) begin
+          trigger_head();
+          current             = line_queue.pop_front();
+          current_valid       = 1'b1;
+          start_advanced      = 1'b0;
+          beat_index          = 0;
+          present_cycle       = cycle;
+          switch_cost         = 0;
+          current.idle_before = empty_cycles;
+          empty_cycles        = 0;
+          start_pointers(current, head_start);
+          ptr = head_start;
+          new_active(current);
+          if (current.kind == KIND_TOKEN) current.length = 1;
+          present_beat();
+        end
+      end
+      apod_ready = ($urandom_range(99) >= apod_stall_percent);
+      drive_next();
+    end
+  end
+
+  // ==========================================================================
+  // Expected outputs and events
+  // ==========================================================================
+  typedef struct {
+    line_tag_t   tag;
+    drop_cause_e cause;
+    int          count;
+    bit          check_count;
+  } event_t;
+
+  event_t       event_queue      [               $];
+  drop_cause_e  line_cause;
+  int           line_count;
+  bit           line_ambiguous;
+
+  bit           expect_valid;
+  bit           expect_tap_valid;
+  bit           expect_check;
+  marker_t      expect_marker;
+  ring_sample_t expect_sample    [    NUM_CHANNELS] [NUM_BEAMS];
+  bit           expect_known     [    NUM_CHANNELS] [NUM_BEAMS];
+  ring_sample_t expect_tap       [NUM_TAP_CHANNELS];
+  int           checked_pairs;
+  int           window_drops;
+  int           overrun_drops;
+  int           adc_drops;
+  int           tap_beats;
+  int           resets;
+  timestamp_t   reset_floor;
+
+  initial begin
+    line_cause       = DROP_NONE;
+    line_count       = 0;
+    line_ambiguous   = 1'b0;
+    expect_valid     = 1'b0;
+    expect_tap_valid = 1'b0;
+    checked_pairs    = 0;
+    window_drops     = 0;
+    overrun_drops    = 0;
+    adc_drops        = 0;
+    tap_beats        = 0;
+    resets           = 0;
+    reset_floor      = '0;
+  end
+
+  function automatic bit needed(int c, int b);
+    if (current.kind == KIND_TAP) begin
+      if (b != 0) return 1'b0;
+      for (int t = 0; t < NUM_TAP_CHANNELS; t++) begin
+        if (int'(current.taps[t]) == c) return 1'b1;
+      end
+      return 1'b0;
+    end
+    return active[c][b];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expect_valid     <= 1'b0;
+      expect_tap_valid <= 1'b0;
+    end else begin
+      // F1 comparison of the beat accepted on the previous edge
+      if (out_valid !== expect_valid || tap_valid !== expect_tap_valid) begin
+        fail($sformatf(
+             "valid %b/%b, expected %b/%b", out_valid, tap_valid, expect_valid, expect_tap_valid));
+      end
+      if (expect_valid || expect_tap_valid) begin
+        if (out_marker !== expect_marker || tap_marker !== expect_marker) begin
+          fail("marker mismatch");
+        end
+      end
+      if (expect_valid && expect_check) begin
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          for (int b = 0; b < NUM_BEAMS; b++) begin
+            if (expect_known[c][b]) begin
+              checked_pairs++;
+              if (out_sample[c][b] !== expect_sample[c][b]) begin
+                fail($sformatf(
+                     "tag %0d channel %0d beam %0d sample %h, expected %h",
+                     expect_marker.tag,
+                     c,
+                     b,
+                     out_sample[c][b],
+                     expect_sample[c][b]
+                     ));
+              end
+            end
+          end
+        end
+      end
+      if (expect_tap_valid && expect_check) begin
+        for (int t = 0; t < NUM_TAP_CHANNELS; t++) begin
+          checked_pairs++;
+          if (tap_samples[t] !== expect_tap[t]) begin
+            fail($sformatf("tap %0d sample %h, expected %h", t, tap_samples[t], expect_tap[t]));
+          end
+        end
+      end
+
+      // Model of the beat being accepted now
+      expect_valid     <= 1'b0;
+      expect_tap_valid <= 1'b0;
+      if (front_valid && front_marker.token && !ready) begin
+        fail("token beat not ready");
+      end
+      if (advance) begin
+        model_beat();
+      end else if (front_valid && !ready) begin
+        check_stall();
+      end
+    end
+  end
+
+  function automatic bit before_reset(timestamp_t index);
+    return int'(index - reset_floor) < 0;
+  endfunction
+
+  task automatic model_beat();
+    bit          is_token;
+    bit          overrun_beat;
+    bit          window_beat;
+    drop_cause_e cause;
+
+    is_token = front_marker.token;
+    expect_marker    <= front_marker;
+    expect_valid     <= is_token || !line_tap;
+    expect_tap_valid <= !is_token && line_tap;
+    expect_check     <= !is_token && !current.expect_overrun;
+    if (is_token) begin
+      expect_check <= 1'b0;
+    end
+    if (is_token) begin
+      return;
+    end
+    if (front_marker.start) begin
+      line_cause     = DROP_NONE;
+      line_count     = 0;
+      line_ambiguous = 1'b0;
+      if (switch_cost > switch_worst) switch_worst = switch_cost;
+      if (next_preloaded && (switch_cost > mode_worst[0])) mode_worst[0] = switch_cost;
+      if (!next_preloaded && (switch_cost > mode_worst[1])) mode_worst[1] = switch_cost;
+      next_preloaded = 1'b0;
+      if ((current.idle_before >= WINDOW_SAMPLES) && (current.next_mode == NEXT_EARLY)
+          && (present_cycle - current.trigger_cycle >= WINDOW_SAMPLES)) begin
+        preload_lines++;
+        if (switch_cost > preload_worst) preload_worst = switch_cost;
+      end
+    end
+
+    overrun_beat = 1'b0;
+    window_beat  = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      ptr_t low;
+      low = ptr[c][0];
+      for (int b = 1; b < NUM_BEAMS; b++) begin
+        if (ptr[c][b] < low) low = ptr[c][b];
+      end
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        int           index;
+        timestamp_t   sample_index;
+        ring_sample_t sample;
+        bit           need;
+        bit           known;
+        index = int'(ptr[c][b]) - int'(low);
+        need  = needed(c, b);
+        if (index > WINDOW_SAMPLES - 1) begin
+          if (need) window_beat = 1'b1;
+          index = WINDOW_SAMPLES - 1;
+        end
+        sample_index = line_ts + timestamp_t'(low) + timestamp_t'(index);
+        sample       = sample_of(c, sample_index);
+        expect_sample[c][b] <= sample;
+        known = need && (int'(ptr[c][b]) - int'(low) < WINDOW_SAMPLES);
+        if (settled(
+                sample_index, SETTLE
+            ) && !before_reset(
+                sample_index
+            ) && (cycle - present_cycle >= SETTLE)) begin
+          known = 1'b1;
+        end
+        expect_known[c][b] <= known;
+        if (need) begin
+          int lag;
+          if (sample_index >= adc_count) begin
+            fail($sformatf(
+                 "tag %0d channel %0d beam %0d advanced before sample %0d arrived",
+                 current.tag,
+                 c,
+                 b,
+                 sample_index
+                 ));
+          end
+          lag = int'(adc_count - sample_index);
+          if (current.expect_overrun && front_marker.start
+              && ((lag > RING_DEPTH + LOST_MARGIN) || before_reset(
+                  sample_index
+              ))) begin
+            overrun_beat = 1'b1;
+          end
+          if (!current.expect_overrun && ((lag > RING_DEPTH - SAFE_MARGIN) || before_reset(
+                  sample_index
+              ))) begin
+            line_ambiguous = 1'b1;
+          end
+          if (sample.overrange) line_count++;
+        end
+      end
+    end
+    if (current.kind == KIND_TAP) begin
+      tap_beats++;
+      for (int t = 0; t < NUM_TAP_CHANNELS; t++) begin
+        expect_tap[t] <=
+            sample_of(int'(current.taps[t]), line_ts + timestamp_t'(ptr[current.taps[t]][0]));
+      end
+    end
+
+    if (overrun_beat) begin
+      cause = DROP_OVERRUN;
+    end else if (window_beat) begin
+      cause = DROP_WINDOW;
+    end else if (front_marker.last && (line_gaps != gap_count)) begin
+      cause = DROP_ADC;
+    end else begin
+      cause = DROP_NONE;
+    end
+    if (line_cause == DROP_NONE) line_cause = cause;
+
+    if (front_marker.last) begin
+      event_t expected;
+      next_preloaded = next_valid;
+      if (line_ambiguous) begin
+        fail($sformatf("tag %0d: front lagged the ring too far for a clean check", current.tag));
+      end
+      if (current.expect_overrun && (line_cause != DROP_OVERRUN)) begin
+        fail($sformatf("tag %0d: overrun line was not late enough", current.tag));
+      end
+      case (line_cause)
+        DROP_WINDOW:  window_drops++;
+        DROP_OVERRUN: overrun_drops++;
+        DROP_ADC:     adc_drops++;
+        default:      ;
+      endcase
+      expected.tag         = current.tag;
+      expected.cause       = line_cause;
+      expected.count       = (line_count > 65535) ? 65535 : line_count;
+      expected.check_count = !current.expect_overrun;
+      if ((line_cause != DROP_NONE) || (line_count != 0)) begin
+        event_queue.push_back(expected);
+      end
+    end
+  endtask
+
+  // A hold is allowed only while a needed sample is missing or the window loads
+  task automatic check_stall();
+    bit missing;
+    if (front_marker.start) switch_cost++;
+    stall_cycles++;
+    if (cycle - present_cycle < SETTLE) return;
+    missing = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      ptr_t low;
+      low = ptr[c][0];
+      for (int b = 1; b < NUM_BEAMS; b++) begin
+        if (ptr[c][b] < low) low = ptr[c][b];
+      end
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        if (needed(c, b) && (int'(ptr[c][b]) - int'(low) <= WINDOW_SAMPLES)) begin
+          if (!settled(line_ts + timestamp_t'(ptr[c][b]), SETTLE)) missing = 1'b1;
+        end
+      end
+    end
+    if (!missing) begin
+      fail($sformatf(
+           "tag %0d beat %0d held with every needed sample in the ring", current.tag, beat_index));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && line_event.valid) begin
+      if (event_queue.size() == 0) begin
+        fail($sformatf(
+             "unexpected event tag %0d cause %s count %0d",
+             line_event.tag,
+             line_event.cause.name(),
+             line_event.overrange_count
+             ));
+      end else begin
+        event_t expected;
+        expected = event_queue.pop_front();
+        if (line_event.tag !== expected.tag || line_event.cause !== expected.cause
+            || (expected.check_count && (int'(line_event.overrange_count) != expected.count))
+            || (expected.check_count
+                && (line_event.flags.overrange !== (expected.count != 0)))) begin
+          fail($sformatf(
+               "event tag %0d cause %s count %0d, expected tag %0d cause %s count %0d",
+               line_event.tag,
+               line_event.cause.name(),
+               line_event.overrange_count,
+               expected.tag,
+               expected.cause.name(),
+               expected.count
+               ));
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Scenarios
+  // ==========================================================================
+  task automatic wait_idle();
+    int guard;
+    guard = 0;
+    while ((line_queue.size() != 0) || current_valid) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 100000) begin
+        $fatal(1, "FAIL tb_dbuf front never drained");
+      end
+    end
+    repeat (12) @(posedge clk);
+  endtask
+
+  task automatic run_base();
+    line_t line;
+    for (int n = 0; n < 12; n++) begin
+      line = new_line(KIND_BEAM);
+      line.ts_offset = $urandom_range(40);
+      line_queue.push_back(line);
+    end
+    wait_idle();
+  endtask
+
+  task automatic run_ready();
+    line_t line;
+    apod_stall_percent = 20;
+    for (int n = 0; n < 8; n++) begin
+      line             = new_line(KIND_BEAM);
+      line.rate        = 90 + $urandom_range(10);
+      line.far_channel = $urandom_range(NUM_CHANNELS - 1);
+      line.next_mode   = n % 3;
+      line_queue.push_back(line);
+      wait_idle();
+    end
+    apod_stall_percent = 0;
+  endtask
+
+  task automatic run_window();
+    line_t line;
+    for (int n = 0; n < 6; n++) begin
+      line               = new_line(KIND_BEAM);
+      line.drift_channel = $urandom_range(NUM_CHANNELS - 1);
+      line.drift_beam    = $urandom_range(NUM_BEAMS - 1);
+      line.drift_needed  = n[0];
+      line.rate          = 50;
+      line_queue.push_back(line);
+    end
+    wait_idle();
+  endtask
+
+  task automatic run_overrun();
+    line_t line;
+    repeat (3000) @(posedge clk);
+    line                = new_line(KIND_BEAM);
+    line.ts_offset      = -2900;
+    line.expect_overrun = 1'b1;
+    line.next_mode      = NEXT_NONE;
+    line_queue.push_back(line);
+    wait_idle();
+    line = new_line(KIND_BEAM);
+    line_queue.push_back(line);
+    wait_idle();
+  endtask
+
+  task automatic run_adc();
+    line_t line;
+    for (int n = 0; n < 6; n++) begin
+      line = new_line(KIND_BEAM);
+      line.length = 200;
+      if (n >= 4) begin
+        line.drift_channel = $urandom_range(NUM_CHANNELS - 1);
+        line.drift_beam    = $urandom_range(NUM_BEAMS - 1);
+        line.drift_needed  = 1'b1;
+        line.rate          = 50;
+      end
+      line_queue.push_back(line);
+      adc_gap_percent = n[0] ? 0 : 2;
+      wait_idle();
+      adc_gap_percent = 0;
+    end
+  endtask
+
+  task automatic run_switch();
+    line_t line;
+    int    worst_before;
+    repeat (1000) @(posedge clk);
+    worst_before = switch_worst;
+    switch_worst = 0;
+    preload_worst = 0;
+    mode_worst    = '{default: 0};
+    for (int n = 0; n < 18; n++) begin
+      line = new_line(KIND_BEAM);
+      line.ts_offset = -600;
+      line.length = 150;
+      line.start = 30;
+      line.idle = n[0] ? WINDOW_SAMPLES : 0;
+      line.rate = 100;
+      line.next_mode = (n / 2) % 3;
+      line_queue.push_back(line);
+    end
+    wait_idle();
+    $display("SWITCH worst %0d cycles, %0d after an idle front", switch_worst, preload_worst);
+    $display("SWITCH preloaded before the line end %0d, otherwise %0d", mode_worst[0],
+             mode_worst[1]);
+    if ((mode_worst[0] > SWITCH_PRELOADED) || (mode_worst[1] > SWITCH_UNLOADED)) begin
+      fail("line switch slower than specified");
+    end
+    if (preload_lines == 0) begin
+      fail("no line was preloaded behind an idle front");
+    end
+    if (preload_worst != 0) begin
+      fail($sformatf("preloaded line still waited %0d cycles", preload_worst));
+    end
+    if (switch_worst > SWITCH_LIMIT) begin
+      fail($sformatf("line switch took %0d cycles", switch_worst));
+    end
+    if (switch_worst < worst_before) switch_worst = worst_before;
+  endtask
+
+  // Tap lines keep a constant lag, just inside and just outside the ring
+  task automatic run_edge();
+    line_t line;
+    repeat (2200) @(posedge clk);
+    for (int n = 0; n < 2; n++) begin
+      line = new_line(KIND_TAP);
+      line.start = 0;
+      line.next_mode = NEXT_NONE;
+      line.ts_offset = n[0] ? -(RING_DEPTH + LOST_MARGIN + 12) : -(RING_DEPTH - SAFE_MARGIN - 20);
+      line.expect_overrun = n[0];
+      line_queue.push_back(line);
+      wait_idle();
+    end
+  endtask
+
+  task automatic run_tap();
+    line_t line;
+    for (int n = 0; n < 9; n++) begin
+      line = new_line((n % 3 == 1) ? KIND_TOKEN : ((n % 3 == 0) ? KIND_TAP : KIND_BEAM));
+      line_queue.push_back(line);
+    end
+    wait_idle();
+  endtask
+
+  // Reset in the middle of a line, then a line presented right after reset
+  task automatic run_reset();
+    line_t line;
+    repeat (600) @(posedge clk);
+    line = new_line(KIND_BEAM);
+    line.length = 250;
+    line_queue.push_back(line);
+    repeat (150 + $urandom_range(60)) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    line_queue.delete();
+    event_queue.delete();
+    current_valid = 1'b0;
+    front_valid   = 1'b0;
+    next_valid    = 1'b0;
+    idle_left     = 0;
+    repeat (3) @(negedge clk);
+    // Samples from before the reset are gone, so the first line is an overrun
+    for (int n = 0; n < 3; n++) begin
+      line                = new_line((n == 1) ? KIND_TAP : KIND_BEAM);
+      line.ts_offset      = (n == 0) ? -300 : 0;
+      line.expect_overrun = (n == 0);
+      line.next_mode      = NEXT_NONE;
+      line_queue.push_back(line);
+    end
+    reset_floor = adc_count & ~timestamp_t'(RING_WORD_SAMPLES - 1);
+    rst_n = 1'b1;
+    resets++;
+    wait_idle();
+  endtask
+
+  string scenario;
+
+  initial begin
+    errors = 0;
+    rst_n  = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "all";
+
+    if (scenario == "all" || scenario == "base") run_base();
+    if (scenario == "all" || scenario == "ready") run_ready();
+    if (scenario == "all" || scenario == "window") run_window();
+    if (scenario == "all" || scenario == "overrun") run_overrun();
+    if (scenario == "all" || scenario == "adc") run_adc();
+    if (scenario == "all" || scenario == "switch") run_switch();
+    if (scenario == "all" || scenario == "tap") run_tap();
+    if (scenario == "all" || scenario == "edge") run_edge();
+    if (scenario == "all" || scenario == "reset") run_reset();
+
+    repeat (20) @(posedge clk);
+    if (event_queue.size() != 0) begin
+      fail($sformatf("%0d expected events never arrived", event_queue.size()));
+    end
+    $display("LINES %0d pairs checked %0d window %0d overrun %0d adc %0d tap beats %0d holds %0d",
+             lines_done, checked_pairs, window_drops, overrun_drops, adc_drops, tap_beats,
+             stall_cycles);
+    $display("RESETS %0d", resets);
+    if (checked_pairs == 0 || lines_done == 0) begin
+      fail("nothing was checked");
+    end
+    if ((scenario == "all") && (window_drops == 0 || overrun_drops == 0 || adc_drops == 0
+                                || tap_beats == 0)) begin
+      fail("a drop kind was never exercised");
+    end
+    if (errors != 0) begin
+      $display("FAIL tb_dbuf %0d errors", errors);
+      $fatal(1, "FAIL tb_dbuf");
+    end
+    $display("PASS tb_dbuf");
+    $finish;
+  end
+
+endmodule

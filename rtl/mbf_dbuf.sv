@@ -1,0 +1,454 @@
+// ============================================================================
+// mbf_dbuf.sv : channel delay buffer with shared beam windows
+// ============================================================================
+
+module mbf_dbuf
+  import mbf_pkg::*;
+(
+    input  logic                                               i_clk,
+    input  logic                                               i_rst_n,
+    // Ring write side
+    input  logic                                               i_valid,
+    input  timestamp_t                                         i_index,
+    input  ring_sample_t [    NUM_CHANNELS-1:0]                i_samples,
+    input  logic         [     GAP_COUNT_W-1:0]                i_gap_count,
+    // Next line, for window preload before the switch
+    input  logic                                               i_next_valid,
+    input  timestamp_t                                         i_next_ts,
+    input  ptr_t         [    NUM_CHANNELS-1:0][NUM_BEAMS-1:0] i_next_ptr,
+    // Front F0
+    input  logic                                               i_front_valid,
+    input  marker_t                                            i_front_marker,
+    input  timestamp_t                                         i_line_ts,
+    input  logic         [     GAP_COUNT_W-1:0]                i_line_gaps,
+    input  logic                                               i_line_tap,
+    input  logic         [NUM_TAP_CHANNELS-1:0][CHANNEL_W-1:0] i_line_tap_channels,
+    input  ptr_t         [    NUM_CHANNELS-1:0][NUM_BEAMS-1:0] i_ptr,
+    input  logic         [    NUM_CHANNELS-1:0][NUM_BEAMS-1:0] i_active,
+    input  logic                                               i_advance,
+    output logic                                               o_ready,
+    // F1 beam samples
+    output logic                                               o_valid,
+    output marker_t                                            o_marker,
+    output ring_sample_t [    NUM_CHANNELS-1:0][NUM_BEAMS-1:0] o_sample,
+    // F1 tap samples
+    output logic                                               o_tap_valid,
+    output marker_t                                            o_tap_marker,
+    output ring_sample_t [NUM_TAP_CHANNELS-1:0]                o_tap_samples,
+    // OVERRUN, WINDOW, ADC drops and the overrange count
+    output line_event_t                                        o_event
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam int LANE_W = RING_ADDR_W - RING_WORD_ADDR_W;
+  localparam int PAIRS = NUM_CHANNELS * NUM_BEAMS;
+  localparam int GROUP_PAIRS = 16;
+  localparam int GROUPS = PAIRS / GROUP_PAIRS;
+  localparam int GROUP_COUNT_W = $clog2(GROUP_PAIRS + 1);
+  localparam int BEAT_COUNT_W = $clog2(PAIRS + 1);
+  localparam logic [OVR_COUNT_W-1:0] COUNT_MAX = '1;
+
+  // ==========================================================================
+  // Ring write schedule
+  // ==========================================================================
+  // Slot 0 of every four cycles writes the last completed word, the other
+  // three are read slots. A word completes at most once in four cycles, so a
+  // single pending word never overflows. The ring fill counts the samples
+  // written since reset, so words from before a reset read as lost.
+  logic       [          LANE_W-1:0] slot_r;
+  logic                              pending_r;
+  logic       [RING_WORD_ADDR_W-1:0] pending_addr_r;
+  timestamp_t                        pending_index_r;
+  timestamp_t                        ring_count_r;
+  logic       [       RING_ADDR_W:0] ring_fill_r;
+  logic                              commit;
+  logic                              write_slot;
+  logic                              write;
+
+  assign commit     = i_valid && (i_index[LANE_W-1:0] == LANE_W'(RING_WORD_SAMPLES - 1));
+  assign write_slot = (slot_r == '0);
+  assign write      = write_slot && pending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_r       <= '0;
+      pending_r    <= 1'b0;
+      ring_count_r <= '0;
+      ring_fill_r  <= '0;
+    end else begin
+      slot_r    <= slot_r + 1'b1;
+      pending_r <= commit || (pending_r && !write);
+      if (write) begin
+        ring_count_r <= pending_index_r + timestamp_t'(RING_WORD_SAMPLES);
+        if (ring_fill_r != (RING_ADDR_W + 1)'(RING_DEPTH)) begin
+          ring_fill_r <= ring_fill_r + (RING_ADDR_W + 1)'(RING_WORD_SAMPLES);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (commit) begin
+      pending_addr_r  <= i_index[RING_ADDR_W-1:LANE_W];
+      pending_index_r <= {i_index[TIME_W-1:LANE_W], LANE_W'(0)};
+    end
+  end
+
+  // ==========================================================================
+  // Window line state
+  // ==========================================================================
+  logic                          window_valid_r;
+  logic                          window_done_r;
+  timestamp_t                    window_ts_r;
+  logic                          front_line;
+  logic                          line_match;
+  logic                          unmatched_start;
+  logic                          line_end;
+  logic                          window_free;
+  logic                          restart;
+
+  logic                          capture_valid_r;
+  timestamp_t                    capture_ts_r;
+  ptr_t       [NUM_CHANNELS-1:0] capture_base_r;
+
+  assign front_line = i_front_valid && !i_front_marker.token;
+  assign line_match = window_valid_r && (window_ts_r == i_line_ts);
+  assign unmatched_start = front_line && i_front_marker.start && !line_match;
+  assign line_end = i_advance && front_line && i_front_marker.last && line_match;
+  assign window_free = !window_valid_r || window_done_r || line_end || unmatched_start;
+  assign restart         = capture_valid_r && window_free
+                        && (!window_valid_r || (capture_ts_r != window_ts_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_valid_r <= 1'b0;
+      window_done_r  <= 1'b0;
+      window_ts_r    <= '0;
+    end else if (restart) begin
+      window_valid_r <= 1'b1;
+      window_done_r  <= 1'b0;
+      window_ts_r    <= capture_ts_r;
+    end else if (line_end) begin
+      window_done_r <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Next-line capture
+  // ==========================================================================
+  // The bases come from the preload port. A start beat that finds no capture
+  // of its own line supplies them from the front instead.
+  function automatic ptr_t lower(ptr_t first, ptr_t second);
+    return (first < second) ? first : second;
+  endfunction
+
+  logic                                         capture;
+  timestamp_t                                   capture_ts;
+  ptr_t       [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] capture_ptr;
+
+  assign capture     = i_next_valid || unmatched_start;
+  assign capture_ts  = i_next_valid ? i_next_ts : i_line_ts;
+  assign capture_ptr = i_next_valid ? i_next_ptr : i_ptr;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      capture_valid_r <= 1'b0;
+    end else if (capture) begin
+      capture_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (capture) begin
+      capture_ts_r <= capture_ts;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        capture_base_r[c] <= lower(lower(capture_ptr[c][0], capture_ptr[c][1]),
+                                   lower(capture_ptr[c][2], capture_ptr[c][3]));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Pairs needed by the beat
+  // ==========================================================================
+  logic [NUM_CHANNELS-1:0]                tap_select;
+  logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] need;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      tap_select[c] = 1'b0;
+      for (int t = 0; t < NUM_TAP_CHANNELS; t++) begin
+        tap_select[c] |= (i_line_tap_channels[t] == CHANNEL_W'(c));
+      end
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        need[c][b] = i_line_tap ? ((b == 0) && tap_select[c]) : i_active[c][b];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Channels
+  // ==========================================================================
+  logic                                           shift_enable;
+  logic         [NUM_CHANNELS-1:0]                channel_ready;
+  ring_sample_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] selected;
+  logic         [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] lost;
+  logic         [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] window_error;
+
+  assign shift_enable = i_advance && front_line && line_match;
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+    mbf_dbuf_chan u_chan (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_sample_valid (i_valid),
+        .i_sample_lane  (i_index[LANE_W-1:0]),
+        .i_sample       (i_samples[c]),
+        .i_write        (write),
+        .i_write_addr   (pending_addr_r),
+        .i_read_slot    (!write_slot),
+        .i_ring_count   (ring_count_r),
+        .i_ring_fill    (ring_fill_r),
+        .i_restart      (restart),
+        .i_restart_base (capture_base_r[c]),
+        .i_restart_index(capture_ts_r + timestamp_t'(capture_base_r[c])),
+        .i_shift_enable (shift_enable),
+        .i_ptr          (i_ptr[c]),
+        .i_need         (need[c]),
+        .o_ready        (channel_ready[c]),
+        .o_sample       (selected[c]),
+        .o_lost         (lost[c]),
+        .o_window_error (window_error[c])
+    );
+  end
+
+  assign o_ready = i_front_marker.token || (line_match && (&channel_ready));
+
+  // ==========================================================================
+  // F1 output
+  // ==========================================================================
+  logic                                               beat;
+  logic                                               out_valid_r;
+  logic                                               out_tap_valid_r;
+  marker_t                                            out_marker_r;
+  ring_sample_t [    NUM_CHANNELS-1:0][NUM_BEAMS-1:0] out_sample_r;
+  ring_sample_t [NUM_TAP_CHANNELS-1:0]                out_tap_r;
+
+  assign beat = i_advance && i_front_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r     <= 1'b0;
+      out_tap_valid_r <= 1'b0;
+    end else begin
+      out_valid_r     <= beat && (i_front_marker.token || !i_line_tap);
+      out_tap_valid_r <= beat && !i_front_marker.token && i_line_tap;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat) begin
+      out_marker_r <= i_front_marker;
+      out_sample_r <= selected;
+      for (int t = 0; t < NUM_TAP_CHANNELS; t++) begin
+        out_tap_r[t] <= selected[i_line_tap_channels[t]][0];
+      end
+    end
+  end
+
+  assign o_valid       = out_valid_r;
+  assign o_marker      = out_marker_r;
+  assign o_sample      = out_sample_r;
+  assign o_tap_valid   = out_tap_valid_r;
+  assign o_tap_marker  = out_marker_r;
+  assign o_tap_samples = out_tap_r;
+
+  // ==========================================================================
+  // Beat checks
+  // ==========================================================================
+  logic                    overrun_any;
+  logic                    window_any;
+  logic                    adc_mismatch;
+  drop_cause_e             beat_cause;
+  logic        [PAIRS-1:0] overrange_pairs;
+
+  always_comb begin
+    overrun_any = 1'b0;
+    window_any  = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        overrun_any |= need[c][b] && lost[c][b];
+        window_any |= need[c][b] && window_error[c][b];
+        overrange_pairs[c*NUM_BEAMS+b] = need[c][b] && selected[c][b].overrange;
+      end
+    end
+  end
+
+  assign adc_mismatch = i_front_marker.last && (i_line_gaps != i_gap_count);
+
+  always_comb begin
+    if (overrun_any) begin
+      beat_cause = DROP_OVERRUN;
+    end else if (window_any) begin
+      beat_cause = DROP_WINDOW;
+    end else if (adc_mismatch) begin
+      beat_cause = DROP_ADC;
+    end else begin
+      beat_cause = DROP_NONE;
+    end
+  end
+
+  // ==========================================================================
+  // Line events
+  // ==========================================================================
+  // Beat flags and overrange bits are registered with F1, counted in two
+  // stages and summed per line. The event leaves after the last beat's count.
+  logic                                              check_valid_r;
+  logic                                              check_last_r;
+  line_tag_t                                         check_tag_r;
+  drop_cause_e                                       check_cause_r;
+  logic        [       PAIRS-1:0]                    check_overrange_r;
+
+  logic                                              group_valid_r;
+  logic                                              group_last_r;
+  line_tag_t                                         group_tag_r;
+  drop_cause_e                                       group_cause_r;
+  logic        [      GROUPS-1:0][GROUP_COUNT_W-1:0] group_count_r;
+
+  logic                                              sum_valid_r;
+  logic                                              sum_last_r;
+  line_tag_t                                         sum_tag_r;
+  drop_cause_e                                       sum_cause_r;
+  logic        [BEAT_COUNT_W-1:0]                    sum_count_r;
+
+  logic        [ OVR_COUNT_W-1:0]                    line_count_r;
+  drop_cause_e                                       line_cause_r;
+  line_event_t                                       event_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_valid_r <= 1'b0;
+      group_valid_r <= 1'b0;
+      sum_valid_r   <= 1'b0;
+    end else begin
+      check_valid_r <= beat && front_line;
+      group_valid_r <= check_valid_r;
+      sum_valid_r   <= group_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat) begin
+      check_last_r      <= i_front_marker.last;
+      check_tag_r       <= i_front_marker.tag;
+      check_cause_r     <= beat_cause;
+      check_overrange_r <= overrange_pairs;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (check_valid_r) begin
+      group_last_r  <= check_last_r;
+      group_tag_r   <= check_tag_r;
+      group_cause_r <= check_cause_r;
+      for (int g = 0; g < GROUPS; g++) begin
+        group_count_r[g] <=
+            GROUP_COUNT_W'($countones(check_overrange_r[g*GROUP_PAIRS+:GROUP_PAIRS]));
+      end
+    end
+  end
+
+  logic [BEAT_COUNT_W-1:0] beat_count;
+
+  always_comb begin
+    beat_count = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      beat_count += BEAT_COUNT_W'(group_count_r[g]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (group_valid_r) begin
+      sum_last_r  <= group_last_r;
+      sum_tag_r   <= group_tag_r;
+      sum_cause_r <= group_cause_r;
+      sum_count_r <= beat_count;
+    end
+  end
+
+  logic        [  OVR_COUNT_W:0] line_sum;
+  logic        [OVR_COUNT_W-1:0] line_total;
+  drop_cause_e                   line_cause;
+
+  assign line_sum   = (OVR_COUNT_W + 1)'(line_count_r) + (OVR_COUNT_W + 1)'(sum_count_r);
+  assign line_total = line_sum[OVR_COUNT_W] ? COUNT_MAX : line_sum[OVR_COUNT_W-1:0];
+  assign line_cause = (line_cause_r != DROP_NONE) ? line_cause_r : sum_cause_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_count_r <= '0;
+      line_cause_r <= DROP_NONE;
+      event_r      <= '0;
+    end else begin
+      event_r.valid <= 1'b0;
+      if (sum_valid_r) begin
+        if (sum_last_r) begin
+          line_count_r            <= '0;
+          line_cause_r            <= DROP_NONE;
+          event_r.valid           <= (line_cause != DROP_NONE) || (line_total != '0);
+          event_r.tag             <= sum_tag_r;
+          event_r.cause           <= line_cause;
+          event_r.flags           <= '0;
+          event_r.flags.overrange <= (line_total != '0);
+          event_r.overrange_count <= line_total;
+        end else begin
+          line_count_r <= line_total;
+          line_cause_r <= line_cause;
+        end
+      end
+    end
+  end
+
+  assign o_event = event_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  timestamp_t next_index_r;
+  logic       index_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      index_seen_r <= 1'b0;
+    end else if (i_valid) begin
+      index_seen_r <= 1'b1;
+      next_index_r <= i_index + 1'b1;
+    end
+  end
+
+  a_index_contiguous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && index_seen_r |-> i_index == next_index_r);
+
+  a_pending_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit && pending_r |-> write);
+
+  a_advance_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance |-> i_front_valid && o_ready);
+
+  a_line_advance_matched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance && front_line |-> line_match);
+
+  a_outputs_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(out_valid_r && out_tap_valid_r));
+
+  a_event_at_line_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) event_r.valid |-> $past(
+      sum_valid_r && sum_last_r
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,349 @@
+// ============================================================================
+// mbf_dbuf_chan.sv : sample ring and window of one channel
+// ============================================================================
+
+module mbf_dbuf_chan
+  import mbf_pkg::*;
+(
+    input  logic                                            i_clk,
+    input  logic                                            i_rst_n,
+    // Word assembly and ring write
+    input  logic                                            i_sample_valid,
+    input  logic         [RING_ADDR_W-RING_WORD_ADDR_W-1:0] i_sample_lane,
+    input  ring_sample_t                                    i_sample,
+    input  logic                                            i_write,
+    input  logic         [            RING_WORD_ADDR_W-1:0] i_write_addr,
+    input  logic                                            i_read_slot,
+    input  timestamp_t                                      i_ring_count,
+    input  logic         [                   RING_ADDR_W:0] i_ring_fill,
+    // Window restart for a new line
+    input  logic                                            i_restart,
+    input  ptr_t                                            i_restart_base,
+    input  timestamp_t                                      i_restart_index,
+    // Front F0
+    input  logic                                            i_shift_enable,
+    input  ptr_t         [                   NUM_BEAMS-1:0] i_ptr,
+    input  logic         [                   NUM_BEAMS-1:0] i_need,
+    output logic                                            o_ready,
+    output ring_sample_t [                   NUM_BEAMS-1:0] o_sample,
+    output logic         [                   NUM_BEAMS-1:0] o_lost,
+    output logic         [                   NUM_BEAMS-1:0] o_window_error
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam int LANE_W = RING_ADDR_W - RING_WORD_ADDR_W;
+  localparam int BUFFER_SAMPLES = WINDOW_SAMPLES + 2 * RING_WORD_SAMPLES;
+  localparam int VIEW_SAMPLES = WINDOW_SAMPLES + 1;
+  localparam int FILL_W = $clog2(BUFFER_SAMPLES + 1);
+  localparam int VIEW_W = $clog2(VIEW_SAMPLES);
+  localparam int POS_W = FILL_W + 2;
+  localparam int COUNT_W = LANE_W + 1;
+
+  typedef logic signed [POS_W-1:0] pos_t;
+
+  typedef struct packed {
+    logic                 lost;
+    ring_sample_t sample;
+  } entry_t;
+
+  // ==========================================================================
+  // Word assembly
+  // ==========================================================================
+  ring_sample_t [RING_WORD_SAMPLES-2:0] assembly_r;
+  logic         [      RING_WORD_W-1:0] pending_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_sample_valid) begin
+      for (int lane = 0; lane < RING_WORD_SAMPLES - 1; lane++) begin
+        if (i_sample_lane == LANE_W'(lane)) begin
+          assembly_r[lane] <= i_sample;
+        end
+      end
+      if (i_sample_lane == LANE_W'(RING_WORD_SAMPLES - 1)) begin
+        pending_word_r <= {i_sample, assembly_r};
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Ring read request
+  // ==========================================================================
+  timestamp_t                      load_r;
+  logic       [        FILL_W-1:0] fill_r;
+  logic       [        FILL_W-1:0] reserve_r;
+  ptr_t                            base_r;
+  logic                            read_pending_r;
+  logic       [        LANE_W-1:0] read_lane_r;
+  logic                            read_lost_r;
+  pos_t                            read_offset_r;
+  entry_t     [BUFFER_SAMPLES-1:0] buffer_r;
+
+  timestamp_t                      word_index;
+  timestamp_t                      ring_distance;
+  logic                            word_written;
+  logic                            word_lost;
+  logic       [       COUNT_W-1:0] request_count;
+  logic                            request_space;
+  logic                            request;
+
+  assign word_index = {load_r[TIME_W-1:LANE_W], LANE_W'(0)};
+  assign ring_distance = i_ring_count - word_index;
+  assign word_written = !ring_distance[TIME_W-1] && (ring_distance != '0);
+  assign word_lost = !ring_distance[TIME_W-1] && (ring_distance > timestamp_t'(i_ring_fill));
+  assign request_count = COUNT_W'(RING_WORD_SAMPLES) - COUNT_W'(load_r[LANE_W-1:0]);
+  assign request_space = ((FILL_W + 1)'(reserve_r) + (FILL_W + 1)'(request_count))
+                      <= (FILL_W + 1)'(BUFFER_SAMPLES);
+  assign request = i_read_slot && !i_restart && word_written && request_space;
+
+  // ==========================================================================
+  // Ring macro
+  // ==========================================================================
+  logic [RING_WORD_ADDR_W-1:0] ring_addr;
+  logic [     RING_WORD_W-1:0] ring_rdata;
+
+  assign ring_addr = i_write ? i_write_addr : load_r[RING_ADDR_W-1:LANE_W];
+
+  mbf_ram_sp #(
+      .DEPTH(RING_WORDS),
+      .WIDTH(RING_WORD_W)
+  ) u_ring (
+      .i_clk  (i_clk),
+      .i_en   (i_write | request),
+      .i_we   (i_write),
+      .i_addr (ring_addr),
+      .i_wdata(pending_word_r),
+      .i_wmask({RING_WORD_W{1'b1}}),
+      .o_rdata(ring_rdata)
+  );
+
+  // ==========================================================================
+  // Window step
+  // ==========================================================================
+  ptr_t [NUM_BEAMS-1:0] distance;
+  logic [NUM_BEAMS-1:0] above_base;
+  logic                 step;
+  logic                 shift;
+
+  for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_distance
+    assign distance[b]   = i_ptr[b] - base_r;
+    assign above_base[b] = (i_ptr[b] != base_r);
+  end
+
+  assign step  = &above_base;
+  assign shift = i_shift_enable && step;
+
+  // ==========================================================================
+  // Buffer load and shift
+  // ==========================================================================
+  // A word read one cycle earlier lands at read_offset_r + lane, moved down by
+  // this cycle's step. Lanes that fall below entry 0 belong to samples the
+  // window has already passed and are dropped. The entries are formed for a
+  // held window first, and the late step only picks entry i or i + 1.
+  ring_sample_t [RING_WORD_SAMPLES-1:0] read_word;
+  logic                                 loaded;
+  pos_t                                 land_offset;
+  pos_t                                 land_end;
+  pos_t                                 fill_shifted;
+  pos_t                                 reserve_step;
+  logic                                 skip;
+  entry_t       [     BUFFER_SAMPLES:0] held;
+  entry_t       [   BUFFER_SAMPLES-1:0] buffer_nxt;
+
+  assign read_word = ring_rdata;
+  assign loaded = read_pending_r && !i_restart;
+  assign land_offset = read_offset_r - pos_t'(shift);
+  assign land_end = land_offset + pos_t'(RING_WORD_SAMPLES);
+  assign fill_shifted = pos_t'(fill_r) - pos_t'(shift);
+  assign reserve_step = pos_t'(reserve_r) + (request ? pos_t'(request_count) : pos_t'(0))
+                      - pos_t'(shift);
+  assign skip = reserve_step < 0;
+
+  for (genvar i = 0; i < BUFFER_SAMPLES; i++) begin : g_entry
+    pos_t lane_pos;
+    logic hit;
+
+    assign lane_pos = pos_t'(i) - read_offset_r;
+    assign hit      = read_pending_r && (lane_pos >= pos_t'(read_lane_r))
+                   && (lane_pos <= pos_t'(RING_WORD_SAMPLES - 1));
+
+    always_comb begin
+      if (hit) begin
+        held[i].lost   = read_lost_r;
+        held[i].sample = read_word[lane_pos[LANE_W-1:0]];
+      end else begin
+        held[i] = buffer_r[i];
+      end
+    end
+
+    assign buffer_nxt[i] = shift ? held[i+1] : held[i];
+  end
+
+  // No lane lands past the last entry, so a step brings in an empty entry
+  assign held[BUFFER_SAMPLES] = '0;
+
+  always_ff @(posedge i_clk) begin
+    buffer_r <= buffer_nxt;
+  end
+
+  // ==========================================================================
+  // Window state
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_r         <= '0;
+      fill_r         <= '0;
+      reserve_r      <= '0;
+      base_r         <= '0;
+      read_pending_r <= 1'b0;
+      read_lane_r    <= '0;
+      read_lost_r    <= 1'b0;
+      read_offset_r  <= '0;
+    end else begin
+      read_pending_r <= request;
+      if (request) begin
+        read_lane_r   <= load_r[LANE_W-1:0];
+        read_lost_r   <= word_lost;
+        read_offset_r <= pos_t'(reserve_r) - pos_t'(shift) - pos_t'(load_r[LANE_W-1:0]);
+      end
+
+      if (i_restart) begin
+        load_r    <= i_restart_index;
+        fill_r    <= '0;
+        reserve_r <= '0;
+        base_r    <= i_restart_base;
+      end else begin
+        base_r <= base_r + ptr_t'(shift);
+
+        if (request) begin
+          load_r <= word_index + timestamp_t'(RING_WORD_SAMPLES);
+        end else if (skip) begin
+          load_r <= load_r + 1'b1;
+        end
+
+        reserve_r <= skip ? '0 : reserve_step[FILL_W-1:0];
+
+        if (loaded) begin
+          fill_r <= (land_end < 0) ? '0 : land_end[FILL_W-1:0];
+        end else begin
+          fill_r <= (fill_shifted < 0) ? '0 : fill_shifted[FILL_W-1:0];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Beam selection and readiness
+  // ==========================================================================
+  logic   [NUM_BEAMS-1:0] pair_ready;
+  entry_t [2**VIEW_W-1:0] view;
+
+  // The view index stays below VIEW_SAMPLES. The padding only keeps the
+  // multiplexer a power of two for synthesis.
+  always_comb begin
+    view = '0;
+    for (int i = 0; i < VIEW_SAMPLES; i++) begin
+      view[i] = buffer_r[i];
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_beam
+    logic                far;
+    logic                loaded_pair;
+    logic   [VIEW_W-1:0] view_index;
+    entry_t              entry;
+
+    // An index this far above the old base is a window error whatever the
+    // step, so the pair never waits for data the buffer cannot hold.
+    assign far = distance[b] >= ptr_t'(VIEW_SAMPLES);
+    assign loaded_pair = distance[b] < ptr_t'(fill_r);
+    assign o_window_error[b] = distance[b] >= (ptr_t'(WINDOW_SAMPLES) + ptr_t'(step));
+    assign view_index = o_window_error[b] ? VIEW_W'(WINDOW_SAMPLES - 1) + VIEW_W'(step)
+                                          : distance[b][VIEW_W-1:0];
+    assign entry = view[view_index];
+    assign o_sample[b] = entry.sample;
+    assign o_lost[b] = entry.lost;
+    assign pair_ready[b] = !i_need[b] || far || loaded_pair;
+  end
+
+  assign o_ready = &pair_ready;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  timestamp_t window_index_r;
+  timestamp_t read_index_r;
+
+  // Absolute index of entry 0, kept for the checks only
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_index_r <= '0;
+    end else if (i_restart) begin
+      window_index_r <= i_restart_index;
+    end else begin
+      window_index_r <= window_index_r + timestamp_t'(shift);
+    end
+    if (request) begin
+      read_index_r <= word_index;
+    end
+  end
+
+  a_port_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_write && request));
+
+  a_fill_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (fill_r <= reserve_r) && (reserve_r <= FILL_W'(BUFFER_SAMPLES)));
+
+  a_load_position :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_restart |-> load_r == window_index_r + timestamp_t'(reserve_r));
+
+  // Every word lands where its absolute index says
+  a_land_position :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      loaded |-> (read_index_r - (window_index_r + timestamp_t'(shift)))
+                 == timestamp_t'(signed'(land_offset)));
+
+  a_land_contiguous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      loaded && (land_offset + pos_t'(read_lane_r) >= 0)
+      |-> land_offset + pos_t'(read_lane_r) == fill_shifted);
+
+  // A word outside the ring is marked, and no word is read before it is written
+  a_ring_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      request |-> !ring_distance[TIME_W-1] && (ring_distance != '0)
+               && ((ring_distance <= timestamp_t'(i_ring_fill)) || word_lost));
+
+  a_fill_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ring_fill <= (RING_ADDR_W + 1)'(RING_DEPTH));
+
+  for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_check
+    // The base never passes a pointer, so it never decreases
+    a_base_below_ptr :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_shift_enable |-> !distance[b][PTR_W-1]);
+
+    a_needed_in_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_shift_enable && i_need[b] && !o_window_error[b] |-> distance[b] < ptr_t'(fill_r));
+  end
+
+  ptr_t base_last_r;
+  logic restart_last_r;
+
+  always_ff @(posedge i_clk) begin
+    base_last_r    <= base_r;
+    restart_last_r <= i_restart;
+  end
+
+  a_base_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !restart_last_r |-> (base_r - base_last_r) <= ptr_t'(1));
+`endif
+
+endmodule
