@@ -178,12 +178,25 @@ module mbf_delay
     end
   end
 
+  // Beams the line does not use follow beam 0, so that their pointers never
+  // pull a channel's window base away from the beams in use
+  function automatic line_entry_t fill_unused_beams(line_entry_t entry);
+    line_entry_t filled;
+    filled = entry;
+    for (int b = 1; b < NUM_BEAMS; b++) begin
+      if (BEAM_W'(b) > entry.beams_minus_one) begin
+        filled.beam[b] = entry.beam[0];
+      end
+    end
+    return filled;
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (i_lt_rvalid) begin
       words_r[word_rcv_r[3:0]] <= i_lt_rdata;
     end
     if (setup_state_r == SU_DECODE) begin
-      entry_r <= decode_line_entry(words_r);
+      entry_r <= fill_unused_beams(decode_line_entry(words_r));
     end
   end
 
