@@ -81,7 +81,8 @@ def run_verilator(test, args, build):
     os.makedirs(mdir, exist_ok=True)
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
            "-Wno-style", "--timescale", "1ns/1ps", "-j", "2", "--top-module", test["top"],
-           "-f", test["filelist"], "-Mdir", mdir, "-o", "sim"] + test["params"]
+           "-f", test["filelist"], "-Mdir", mdir, "-o", "sim",
+           "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"] + test["params"]
     if args.coverage:
         cmd += ["--coverage-line", "--coverage-user"]
     rc, out, secs = run(cmd, log, args.timeout)

@@ -1,0 +1,76 @@
+# ============================================================================
+# Makefile : lint, test and elaboration of Mindanao-BF
+# ============================================================================
+
+include tools/tools.mk
+
+BUILD       ?= build
+SEED        ?= 1
+JOBS        ?= $(shell nproc)
+PYTHON      ?= python3
+
+TOP          = mbf_top
+RTL_FULL     = rtl/mbf.f
+RTL_MIN      = rtl/mbf_min.f
+MODEL_LIST   = dv/models/models.f
+MODEL_FILES  = $(shell cat $(MODEL_LIST))
+BUILDS       = full min
+LIST_full    = $(RTL_FULL)
+LIST_min     = $(RTL_MIN)
+
+VERILATOR_LINT = verilator --lint-only -Wall --timescale 1ns/1ps lint/verilator.vlt
+SLANG_LINT     = slang --quiet --timescale 1ns/1ps -Wextra
+
+.PHONY: all ci lint test elab test-python accuracy mutants tool-versions clean
+
+all: ci
+
+ci: lint test elab
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR_LINT) -f $(LIST_$*) -f $(MODEL_LIST) --top-module $(TOP)
+	$(SLANG_LINT) -f $(LIST_$*) -f $(MODEL_LIST) --top $(TOP)
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+test: test-python
+	SIM_CMD="$(SIM_CMD)" $(PYTHON) dv/run_tests.py --build $(BUILD)/test \
+	  --seed $(SEED) --jobs $(JOBS)
+
+test-python:
+	$(PYTHON) -m pytest -q dv/model
+
+# ----------------------------------------------------------------------------
+# Elaboration by the synthesis tool's design rules
+# ----------------------------------------------------------------------------
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(ELAB_CMD) --top $(TOP) $(ELAB_OURS) -f $(LIST_$*)
+
+# ----------------------------------------------------------------------------
+# Measurements
+# ----------------------------------------------------------------------------
+accuracy:
+	SIM_CMD="$(SIM_CMD)" $(PYTHON) dv/run_tests.py --build $(BUILD)/accuracy \
+	  --seed $(SEED) --only '^delay_accuracy' --jobs $(JOBS)
+	@grep -h '^WORST' $(BUILD)/accuracy/*.log | sort -u
+
+# ----------------------------------------------------------------------------
+# Mutants: deliberate one-line faults applied to copies of the RTL
+# ----------------------------------------------------------------------------
+mutants:
+	SIM_CMD="$(SIM_CMD)" SIM_ELAB_CMD="$(SIM_ELAB_CMD)" $(PYTHON) dv/mutants/run_mutants.py \
+	  --ci --build $(BUILD)/mutants --seed $(SEED) --jobs $(JOBS)
+
+tool-versions:
+	@$(TOOL_VERSIONS)
+
+clean:
+	rm -rf $(BUILD)

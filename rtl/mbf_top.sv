@@ -1,0 +1,606 @@
+// ============================================================================
+// mbf_top.sv : Mindanao-BF receive beamformer top level
+// ============================================================================
+
+module mbf_top
+  import mbf_pkg::*;
+#(
+    parameter bit HAS_COMPOUND = 1'b1,
+    parameter bit HAS_TAP      = 1'b1,
+    parameter bit HAS_WAVE_TX  = 1'b1
+) (
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    // ADC lanes
+    input  logic                               i_adc_valid,
+    input  logic [NUM_CHANNELS-1:0][ADC_W-1:0] i_adc_data,
+    input  logic [NUM_CHANNELS-1:0]            i_adc_overrange,
+    // Transmit sequencer
+    input  logic                               i_tx_trigger,
+    input  logic [TX_DESC_W-1:0]               i_tx_desc,
+    // APB4 slave
+    input  logic                               i_psel,
+    input  logic                               i_penable,
+    input  logic                               i_pwrite,
+    input  logic [APB_ADDR_W-1:0]              i_paddr,
+    input  logic [APB_DATA_W-1:0]              i_pwdata,
+    input  logic [3:0]                         i_pstrb,
+    input  logic [2:0]                         i_pprot,
+    output logic [APB_DATA_W-1:0]              o_prdata,
+    output logic                               o_pready,
+    output logic                               o_pslverr,
+    // AXI4 write master
+    output logic [AXI_ID_W-1:0]                o_awid,
+    output logic [AXI_ADDR_W-1:0]              o_awaddr,
+    output logic [7:0]                         o_awlen,
+    output logic [2:0]                         o_awsize,
+    output logic [1:0]                         o_awburst,
+    output logic                               o_awlock,
+    output logic [3:0]                         o_awcache,
+    output logic [2:0]                         o_awprot,
+    output logic [3:0]                         o_awqos,
+    output logic                               o_awvalid,
+    input  logic                               i_awready,
+    output logic [AXI_DATA_W-1:0]              o_wdata,
+    output logic [AXI_STRB_W-1:0]              o_wstrb,
+    output logic                               o_wlast,
+    output logic                               o_wvalid,
+    input  logic                               i_wready,
+    input  logic [AXI_ID_W-1:0]                i_bid,
+    input  logic [1:0]                         i_bresp,
+    input  logic                               i_bvalid,
+    output logic                               o_bready,
+    // Interrupt
+    output logic                               o_irq
+);
+
+  localparam int EVENT_DBUF = 0;
+  localparam int EVENT_DELAY = 1;
+  localparam int EVENT_BFILT = 2;
+  localparam int EVENT_COMP = 3;
+  localparam int EVENT_DMA = 4;
+  localparam int EVENT_SEQ = 5;
+  localparam int EVENT_SOURCES = 6;
+  localparam int RELEASE_DMA = 0;
+  localparam int RELEASE_COMP = 1;
+  localparam int RELEASE_SOURCES = 2;
+  localparam int BACK_LATENCY = ROT_LATENCY + SUM_LATENCY + BFILT_LATENCY +
+      (HAS_COMPOUND ? COMP_LATENCY : 0);
+
+  // --------------------------------------------------------------------------
+  // Registers, tables and sequencer
+  // --------------------------------------------------------------------------
+  regs_cfg_t                                   cfg;
+  scale_t [1:0]                                geo_scale;
+  apod_weight_t [1:0][APOD_ENTRIES-1:0]        apod_table;
+  filter_bank_t [1:0]                          filter_bank;
+  desc_event_t                                 desc_event;
+  line_event_t [EVENT_SOURCES-1:0]             line_event;
+  logic [RELEASE_SOURCES-1:0]                  release_valid;
+  line_tag_t [RELEASE_SOURCES-1:0]             release_tag;
+  logic [LINE_TAGS-1:0]                        tag_busy;
+  line_ctx_t [LINE_TAGS-1:0]                   line_ctx;
+  line_cfg_t [LINE_TAGS-1:0]                   line_cfg;
+  line_status_t [LINE_TAGS-1:0]                line_status;
+
+  logic                                        lt_req;
+  logic                                        lt_bank;
+  line_index_t                                 lt_index;
+  logic [3:0]                                  lt_word;
+  logic                                        lt_gnt;
+  logic                                        lt_rvalid;
+  logic [63:0]                                 lt_rdata;
+  logic                                        geo_req;
+  logic                                        geo_bank;
+  logic [ELEMENT_W-1:0]                        geo_element;
+  logic                                        geo_gnt;
+  logic                                        geo_rvalid;
+  element_t                                    geo_rdata;
+
+  timestamp_t                                  sample_count;
+  logic [GAP_COUNT_W-1:0]                      gap_count;
+  logic                                        req_valid;
+  line_req_t                                   req;
+  logic                                        req_ready;
+  logic                                        free_valid;
+  line_tag_t                                   free_tag;
+  logic                                        alloc;
+  line_ctx_t                                   alloc_ctx;
+
+  logic                                        seq_lt_req;
+  line_index_t                                 seq_lt_index;
+  logic [1:0][63:0]                            seq_lt_rdata;
+  logic                                        seq_lt_written;
+  logic [1:0][63:0]                            seq_entry0;
+  bank_set_t                                   bank_active;
+  bank_set_t                                   swap_pending;
+  bank_set_t                                   swap_frame;
+  bank_set_t                                   swap_apply;
+  logic                                        walk_we;
+  line_index_t                                 walk_wdata;
+  line_index_t                                 walk_pos;
+  logic                                        early_trigger;
+  logic                                        trigger_lost;
+  logic [2:0]                                  queue_count;
+  logic [2:0]                                  options;
+
+  mbf_regs u_regs (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_psel          (i_psel),
+      .i_penable       (i_penable),
+      .i_pwrite        (i_pwrite),
+      .i_paddr         (i_paddr),
+      .i_pwdata        (i_pwdata),
+      .i_pstrb         (i_pstrb),
+      .i_pprot         (i_pprot),
+      .o_prdata        (o_prdata),
+      .o_pready        (o_pready),
+      .o_pslverr       (o_pslverr),
+      .o_irq           (o_irq),
+      .o_cfg           (cfg),
+      .i_lt_req        (lt_req),
+      .i_lt_bank       (lt_bank),
+      .i_lt_index      (lt_index),
+      .i_lt_word       (lt_word),
+      .o_lt_gnt        (lt_gnt),
+      .o_lt_rvalid     (lt_rvalid),
+      .o_lt_rdata      (lt_rdata),
+      .i_geo_req       (geo_req),
+      .i_geo_bank      (geo_bank),
+      .i_geo_element   (geo_element),
+      .o_geo_gnt       (geo_gnt),
+      .o_geo_rvalid    (geo_rvalid),
+      .o_geo_rdata     (geo_rdata),
+      .o_geo_scale     (geo_scale),
+      .o_apod_table    (apod_table),
+      .o_filter_bank   (filter_bank),
+      .i_desc_event    (desc_event),
+      .i_tag_busy      (tag_busy),
+      .i_line_ctx      (line_ctx),
+      .i_sample_count  (sample_count),
+      .i_seq_lt_req    (seq_lt_req),
+      .i_seq_lt_index  (seq_lt_index),
+      .o_seq_lt_rdata  (seq_lt_rdata),
+      .o_seq_lt_written(seq_lt_written),
+      .o_seq_entry0    (seq_entry0),
+      .o_bank_active   (bank_active),
+      .o_swap_pending  (swap_pending),
+      .o_swap_frame    (swap_frame),
+      .i_swap_apply    (swap_apply),
+      .o_walk_we       (walk_we),
+      .o_walk_wdata    (walk_wdata),
+      .i_walk_pos      (walk_pos),
+      .i_early_trigger (early_trigger),
+      .i_trigger_lost  (trigger_lost),
+      .i_queue_count   (queue_count),
+      .i_options       (options)
+  );
+
+  mbf_seq #(
+      .HAS_COMPOUND(HAS_COMPOUND),
+      .HAS_TAP     (HAS_TAP),
+      .HAS_WAVE_TX (HAS_WAVE_TX)
+  ) u_seq (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (cfg),
+      .i_tx_trigger    (i_tx_trigger),
+      .i_tx_desc       (i_tx_desc),
+      .i_sample_count  (sample_count),
+      .i_gap_count     (gap_count),
+      .o_req_valid     (req_valid),
+      .o_req           (req),
+      .i_req_ready     (req_ready),
+      .i_free_valid    (free_valid),
+      .i_free_tag      (free_tag),
+      .o_alloc         (alloc),
+      .o_alloc_ctx     (alloc_ctx),
+      .o_event         (line_event[EVENT_SEQ]),
+      .o_seq_lt_req    (seq_lt_req),
+      .o_seq_lt_index  (seq_lt_index),
+      .i_seq_lt_rdata  (seq_lt_rdata),
+      .i_seq_lt_written(seq_lt_written),
+      .i_seq_entry0    (seq_entry0),
+      .i_bank_active   (bank_active),
+      .i_swap_pending  (swap_pending),
+      .i_swap_frame    (swap_frame),
+      .o_swap_apply    (swap_apply),
+      .i_walk_we       (walk_we),
+      .i_walk_wdata    (walk_wdata),
+      .o_walk_pos      (walk_pos),
+      .o_early_trigger (early_trigger),
+      .o_trigger_lost  (trigger_lost),
+      .o_queue_count   (queue_count),
+      .o_options       (options)
+  );
+
+  // --------------------------------------------------------------------------
+  // Line context store
+  // --------------------------------------------------------------------------
+  logic                                        cfg_we;
+  line_tag_t                                   cfg_tag;
+  line_cfg_t                                   line_cfg_in;
+
+  mbf_lctx #(
+      .EVENT_SOURCES  (EVENT_SOURCES),
+      .RELEASE_SOURCES(RELEASE_SOURCES)
+  ) u_lctx (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .o_free_valid   (free_valid),
+      .o_free_tag     (free_tag),
+      .i_alloc        (alloc),
+      .i_alloc_ctx    (alloc_ctx),
+      .i_cfg_we       (cfg_we),
+      .i_cfg_tag      (cfg_tag),
+      .i_cfg          (line_cfg_in),
+      .i_event        (line_event),
+      .i_release_valid(release_valid),
+      .i_release_tag  (release_tag),
+      .o_tag_busy     (tag_busy),
+      .o_line_ctx     (line_ctx),
+      .o_line_cfg     (line_cfg),
+      .o_line_status  (line_status)
+  );
+
+  // --------------------------------------------------------------------------
+  // Channel conditioning
+  // --------------------------------------------------------------------------
+  logic                                        cond_valid;
+  timestamp_t                                  cond_index;
+  ring_sample_t [NUM_CHANNELS-1:0]             cond_samples;
+
+  mbf_cond u_cond (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_hp_bypass    (cfg.hp_bypass),
+      .i_hp_shift     (cfg.hp_shift),
+      .i_lane_map     (cfg.lane_map),
+      .i_dead_channels(cfg.dead_channels),
+      .i_adc_valid    (i_adc_valid),
+      .i_adc_data     (i_adc_data),
+      .i_adc_overrange(i_adc_overrange),
+      .o_sample_count (sample_count),
+      .o_gap_count    (gap_count),
+      .o_valid        (cond_valid),
+      .o_index        (cond_index),
+      .o_samples      (cond_samples)
+  );
+
+  // --------------------------------------------------------------------------
+  // Focusing delay engine
+  // --------------------------------------------------------------------------
+  logic                                        setup_entry_valid;
+  line_tag_t                                   setup_tag;
+  bank_set_t                                   setup_banks;
+  line_entry_t                                 setup_entry;
+  spoint_t [NUM_BEAMS-1:0]                     setup_origin;
+  logic                                        setup_elem_valid;
+  logic [CHANNEL_W-1:0]                        setup_channel;
+  element_t                                    setup_elem;
+  spoint_t                                     setup_pos;
+  logic                                        setup_done;
+  logic                                        next_valid;
+  timestamp_t                                  next_ts;
+  ptr_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0]      next_ptr;
+  logic                                        front_valid;
+  marker_t                                     front_marker;
+  depth_index_t                                front_depth;
+  timestamp_t                                  line_ts;
+  logic [GAP_COUNT_W-1:0]                      line_gaps;
+  logic                                        line_tap;
+  logic [NUM_TAP_CHANNELS-1:0][CHANNEL_W-1:0]  line_tap_channels;
+  ptr_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0]      front_ptr;
+  frac_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0]     front_frac;
+  logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0]      active;
+  apod_weight_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] weight;
+  logic                                        dbuf_ready;
+  logic                                        apod_ready;
+  logic                                        advance;
+
+  // The front moves as one pipeline
+  assign advance = front_valid && dbuf_ready && apod_ready;
+
+  mbf_delay #(
+      .HAS_WAVE_TX(HAS_WAVE_TX)
+  ) u_delay (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_req_valid        (req_valid),
+      .i_req              (req),
+      .o_req_ready        (req_ready),
+      .o_lt_req           (lt_req),
+      .o_lt_bank          (lt_bank),
+      .o_lt_index         (lt_index),
+      .o_lt_word          (lt_word),
+      .i_lt_gnt           (lt_gnt),
+      .i_lt_rvalid        (lt_rvalid),
+      .i_lt_rdata         (lt_rdata),
+      .o_geo_req          (geo_req),
+      .o_geo_bank         (geo_bank),
+      .o_geo_element      (geo_element),
+      .i_geo_gnt          (geo_gnt),
+      .i_geo_rvalid       (geo_rvalid),
+      .i_geo_rdata        (geo_rdata),
+      .i_geo_scale        (geo_scale),
+      .o_setup_entry_valid(setup_entry_valid),
+      .o_setup_tag        (setup_tag),
+      .o_setup_banks      (setup_banks),
+      .o_setup_entry      (setup_entry),
+      .o_setup_origin     (setup_origin),
+      .o_setup_elem_valid (setup_elem_valid),
+      .o_setup_channel    (setup_channel),
+      .o_setup_elem       (setup_elem),
+      .o_setup_pos        (setup_pos),
+      .o_setup_done       (setup_done),
+      .o_cfg_we           (cfg_we),
+      .o_cfg_tag          (cfg_tag),
+      .o_cfg              (line_cfg_in),
+      .o_next_valid       (next_valid),
+      .o_next_ts          (next_ts),
+      .o_next_ptr         (next_ptr),
+      .o_front_valid      (front_valid),
+      .o_front_marker     (front_marker),
+      .o_front_depth      (front_depth),
+      .o_line_ts          (line_ts),
+      .o_line_gaps        (line_gaps),
+      .o_line_tap         (line_tap),
+      .o_line_tap_channels(line_tap_channels),
+      .o_ptr              (front_ptr),
+      .o_frac             (front_frac),
+      .i_active           (active),
+      .i_advance          (advance),
+      .o_event            (line_event[EVENT_DELAY])
+  );
+
+  // --------------------------------------------------------------------------
+  // Aperture and apodization engine
+  // --------------------------------------------------------------------------
+  mbf_apod u_apod (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_apod_table       (apod_table),
+      .i_setup_entry_valid(setup_entry_valid),
+      .i_setup_tag        (setup_tag),
+      .i_setup_banks      (setup_banks),
+      .i_setup_entry      (setup_entry),
+      .i_setup_origin     (setup_origin),
+      .i_setup_elem_valid (setup_elem_valid),
+      .i_setup_channel    (setup_channel),
+      .i_setup_elem       (setup_elem),
+      .i_setup_pos        (setup_pos),
+      .i_setup_done       (setup_done),
+      .i_front_valid      (front_valid),
+      .i_front_marker     (front_marker),
+      .i_front_depth      (front_depth),
+      .i_advance          (advance),
+      .o_ready            (apod_ready),
+      .o_weight           (weight),
+      .o_active           (active)
+  );
+
+  // --------------------------------------------------------------------------
+  // Channel delay buffer
+  // --------------------------------------------------------------------------
+  logic                                        window_valid;
+  marker_t                                     window_marker;
+  ring_sample_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] window_sample;
+  logic                                        tap_valid;
+  marker_t                                     tap_marker;
+  ring_sample_t [NUM_TAP_CHANNELS-1:0]         tap_samples;
+
+  mbf_dbuf u_dbuf (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_valid            (cond_valid),
+      .i_index            (cond_index),
+      .i_samples          (cond_samples),
+      .i_gap_count        (gap_count),
+      .i_next_valid       (next_valid),
+      .i_next_ts          (next_ts),
+      .i_next_ptr         (next_ptr),
+      .i_front_valid      (front_valid),
+      .i_front_marker     (front_marker),
+      .i_line_ts          (line_ts),
+      .i_line_gaps        (line_gaps),
+      .i_line_tap         (line_tap),
+      .i_line_tap_channels(line_tap_channels),
+      .i_ptr              (front_ptr),
+      .i_active           (active),
+      .i_advance          (advance),
+      .o_ready            (dbuf_ready),
+      .o_valid            (window_valid),
+      .o_marker           (window_marker),
+      .o_sample           (window_sample),
+      .o_tap_valid        (tap_valid),
+      .o_tap_marker       (tap_marker),
+      .o_tap_samples      (tap_samples),
+      .o_event            (line_event[EVENT_DBUF])
+  );
+
+  // --------------------------------------------------------------------------
+  // Phase rotation and summation
+  // --------------------------------------------------------------------------
+  logic                                        rot_valid;
+  marker_t                                     rot_marker;
+  product_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0]  rot_i;
+  product_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0]  rot_q;
+  logic                                        sum_valid;
+  marker_t                                     sum_marker;
+  beam_sum_t [NUM_BEAMS-1:0]                   sum_i;
+  beam_sum_t [NUM_BEAMS-1:0]                   sum_q;
+
+  mbf_rot u_rot (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_filter_bank      (filter_bank),
+      .i_setup_entry_valid(setup_entry_valid),
+      .i_setup_tag        (setup_tag),
+      .i_setup_banks      (setup_banks),
+      .i_setup_entry      (setup_entry),
+      .i_front_valid      (front_valid),
+      .i_front_marker     (front_marker),
+      .i_front_depth      (front_depth),
+      .i_frac             (front_frac),
+      .i_weight           (weight),
+      .i_advance          (advance),
+      .i_valid            (window_valid),
+      .i_marker           (window_marker),
+      .i_sample           (window_sample),
+      .o_valid            (rot_valid),
+      .o_marker           (rot_marker),
+      .o_prod_i           (rot_i),
+      .o_prod_q           (rot_q)
+  );
+
+  mbf_sum u_sum (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (rot_valid),
+      .i_marker(rot_marker),
+      .i_prod_i(rot_i),
+      .i_prod_q(rot_q),
+      .o_valid (sum_valid),
+      .o_marker(sum_marker),
+      .o_sum_i (sum_i),
+      .o_sum_q (sum_q)
+  );
+
+  // --------------------------------------------------------------------------
+  // Beam filter
+  // --------------------------------------------------------------------------
+  logic                                        filt_valid;
+  marker_t                                     filt_marker;
+  iq_pair_t [NUM_BEAMS-1:0]                    filt_iq;
+
+  mbf_bfilt u_bfilt (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_filter_bank(filter_bank),
+      .i_line_ctx   (line_ctx),
+      .i_line_cfg   (line_cfg),
+      .i_valid      (sum_valid),
+      .i_marker     (sum_marker),
+      .i_sum_i      (sum_i),
+      .i_sum_q      (sum_q),
+      .o_valid      (filt_valid),
+      .o_marker     (filt_marker),
+      .o_iq         (filt_iq),
+      .o_event      (line_event[EVENT_BFILT])
+  );
+
+  // --------------------------------------------------------------------------
+  // Compounding accumulator
+  // --------------------------------------------------------------------------
+  logic                                        out_valid;
+  marker_t                                     out_marker;
+  iq_pair_t [NUM_BEAMS-1:0]                    out_iq;
+
+  if (HAS_COMPOUND) begin : g_comp
+    mbf_comp u_comp (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_line_ctx     (line_ctx),
+        .i_line_cfg     (line_cfg),
+        .i_line_status  (line_status),
+        .i_valid        (filt_valid),
+        .i_marker       (filt_marker),
+        .i_iq           (filt_iq),
+        .o_valid        (out_valid),
+        .o_marker       (out_marker),
+        .o_iq           (out_iq),
+        .o_event        (line_event[EVENT_COMP]),
+        .o_release_valid(release_valid[RELEASE_COMP]),
+        .o_release_tag  (release_tag[RELEASE_COMP])
+    );
+  end else begin : g_no_comp
+    assign out_valid = filt_valid;
+    assign out_marker = filt_marker;
+    assign out_iq = filt_iq;
+    assign line_event[EVENT_COMP] = '0;
+    assign release_valid[RELEASE_COMP] = 1'b0;
+    assign release_tag[RELEASE_COMP] = '0;
+  end
+
+  // --------------------------------------------------------------------------
+  // Channel-data tap, delayed to the beam path's latency
+  // --------------------------------------------------------------------------
+  logic                                        tap_out_valid;
+  marker_t                                     tap_out_marker;
+  ring_sample_t [NUM_TAP_CHANNELS-1:0]         tap_out_samples;
+
+  if (HAS_TAP) begin : g_tap
+    mbf_tap_delay #(
+        .LATENCY(BACK_LATENCY)
+    ) u_tap_delay (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_valid  (tap_valid),
+        .i_marker (tap_marker),
+        .i_samples(tap_samples),
+        .o_valid  (tap_out_valid),
+        .o_marker (tap_out_marker),
+        .o_samples(tap_out_samples)
+    );
+  end else begin : g_no_tap
+    assign tap_out_valid = 1'b0;
+    assign tap_out_marker = '0;
+    assign tap_out_samples = '0;
+  end
+
+  // --------------------------------------------------------------------------
+  // Output DMA
+  // --------------------------------------------------------------------------
+  mbf_dma u_dma (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (cfg),
+      .i_line_ctx     (line_ctx),
+      .i_line_cfg     (line_cfg),
+      .i_line_status  (line_status),
+      .i_valid        (out_valid),
+      .i_marker       (out_marker),
+      .i_iq           (out_iq),
+      .i_tap_valid    (tap_out_valid),
+      .i_tap_marker   (tap_out_marker),
+      .i_tap_samples  (tap_out_samples),
+      .o_awid         (o_awid),
+      .o_awaddr       (o_awaddr),
+      .o_awlen        (o_awlen),
+      .o_awsize       (o_awsize),
+      .o_awburst      (o_awburst),
+      .o_awlock       (o_awlock),
+      .o_awcache      (o_awcache),
+      .o_awprot       (o_awprot),
+      .o_awqos        (o_awqos),
+      .o_awvalid      (o_awvalid),
+      .i_awready      (i_awready),
+      .o_wdata        (o_wdata),
+      .o_wstrb        (o_wstrb),
+      .o_wlast        (o_wlast),
+      .o_wvalid       (o_wvalid),
+      .i_wready       (i_wready),
+      .i_bid          (i_bid),
+      .i_bresp        (i_bresp),
+      .i_bvalid       (i_bvalid),
+      .o_bready       (o_bready),
+      .o_event        (line_event[EVENT_DMA]),
+      .o_desc_event   (desc_event),
+      .o_release_valid(release_valid[RELEASE_DMA]),
+      .o_release_tag  (release_tag[RELEASE_DMA])
+  );
+
+`ifndef SYNTHESIS
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+  a_one_stream_at_dma :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(out_valid && tap_out_valid))
+  else $error("beam and tap beats met at the DMA");
+
+  a_advance_needs_front :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) advance |-> front_valid);
+`endif
+
+endmodule
