@@ -64,8 +64,6 @@ module mbf_top
   localparam int RELEASE_DMA = 0;
   localparam int RELEASE_COMP = 1;
   localparam int RELEASE_SOURCES = 2;
-  localparam int BACK_LATENCY = ROT_LATENCY + SUM_LATENCY + BFILT_LATENCY +
-      (HAS_COMPOUND ? COMP_LATENCY : 0);
 
   // --------------------------------------------------------------------------
   // Registers, tables and sequencer
@@ -531,6 +529,9 @@ module mbf_top
   ring_sample_t [NUM_TAP_CHANNELS-1:0]         tap_out_samples;
 
   if (HAS_TAP) begin : g_tap
+    localparam int BACK_LATENCY = ROT_LATENCY + SUM_LATENCY + BFILT_LATENCY +
+        (HAS_COMPOUND ? COMP_LATENCY : 0);
+
     mbf_tap_delay #(
         .LATENCY(BACK_LATENCY)
     ) u_tap_delay (
@@ -544,6 +545,10 @@ module mbf_top
         .o_samples(tap_out_samples)
     );
   end else begin : g_no_tap
+    // The delay buffer keeps its tap port, which this build leaves unread
+    logic unused_tap;
+
+    assign unused_tap = ^{tap_valid, tap_marker, tap_samples};
     assign tap_out_valid = 1'b0;
     assign tap_out_marker = '0;
     assign tap_out_samples = '0;
