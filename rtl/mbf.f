@@ -20,6 +20,8 @@ rtl/mbf_delay_const.sv
 rtl/mbf_delay_setup.sv
 rtl/mbf_delay.sv
 rtl/mbf_apod_recip.sv
+rtl/mbf_apod_line.sv
+rtl/mbf_apod_accept.sv
 rtl/mbf_apod_eval.sv
 rtl/mbf_apod.sv
 rtl/mbf_cordic.sv

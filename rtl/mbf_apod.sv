@@ -39,6 +39,14 @@ module mbf_apod
   localparam int SLOTS = NUM_CHANNELS / LANES;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int ZONE_W = 4;
+  localparam int ZONE_INDEX_W = 13;
+  localparam int BOUND_W = 2 * ZONE_INDEX_W;
+  localparam int BOUND_WORD_W = NUM_BEAMS * BOUND_W;
+  localparam int SIN_W = 13;
+  localparam int OFFSET_W = 23;
+  localparam int STEP_W = 22;
+  localparam int SLOT_COUNT_W = LANE_W + 1;
+  localparam int LANDED_W = SLOT_W + 2;
   localparam int RECIP_W = 28;
   localparam int GATE_W = 26;
   localparam int GATE_WORD_W = NUM_BEAMS * GATE_W;
@@ -136,40 +144,32 @@ module mbf_apod
   logic                                         geo1_valid_r;
   logic        [  CHANNEL_W-1:0]                geo1_channel_r;
   logic                                         geo1_dead_r;
-  logic signed [DIFF_KEEP_W-1:0]                geo1_dx_r       [NUM_BEAMS];
-  logic signed [DIFF_KEEP_W-1:0]                geo1_dz_r       [NUM_BEAMS];
+  normal_t                                      geo1_normal_sin_r;
+  normal_t                                      geo1_normal_cos_r;
+  logic signed [DIFF_KEEP_W-1:0]                geo1_dx_r         [NUM_BEAMS];
+  logic signed [DIFF_KEEP_W-1:0]                geo1_dz_r         [NUM_BEAMS];
   logic                                         geo2_valid_r;
   logic        [  CHANNEL_W-1:0]                geo2_channel_r;
   logic                                         geo2_dead_r;
-  logic signed [    CROSS_W-1:0]                geo2_px_r       [NUM_BEAMS];
-  logic signed [    CROSS_W-1:0]                geo2_pz_r       [NUM_BEAMS];
+  logic signed [    CROSS_W-1:0]                geo2_px_r         [NUM_BEAMS];
+  logic signed [    CROSS_W-1:0]                geo2_pz_r         [NUM_BEAMS];
   logic                                         geo3_valid_r;
   logic        [  CHANNEL_W-1:0]                geo3_channel_r;
   logic                                         geo3_dead_r;
   logic        [  NUM_BEAMS-1:0][LATERAL_W-1:0] geo3_lateral_r;
-  logic        [            1:0]                geo_done_pipe_r;
-  logic                                         geo_done_r;
   logic        [GATE_WORD_W-1:0]                gate_word;
-  logic signed [    CROSS_W-1:0]                cross_value     [NUM_BEAMS];
-  logic        [    CROSS_W-1:0]                magnitude       [NUM_BEAMS];
+  logic signed [    CROSS_W-1:0]                cross_value       [NUM_BEAMS];
+  logic        [    CROSS_W-1:0]                magnitude         [NUM_BEAMS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      geo1_valid_r    <= 1'b0;
-      geo2_valid_r    <= 1'b0;
-      geo3_valid_r    <= 1'b0;
-      geo_done_pipe_r <= '0;
-      geo_done_r      <= 1'b0;
+      geo1_valid_r <= 1'b0;
+      geo2_valid_r <= 1'b0;
+      geo3_valid_r <= 1'b0;
     end else begin
-      geo1_valid_r    <= i_setup_elem_valid;
-      geo2_valid_r    <= geo1_valid_r;
-      geo3_valid_r    <= geo2_valid_r;
-      geo_done_pipe_r <= {geo_done_pipe_r[0], i_setup_done};
-      if (i_setup_entry_valid) begin
-        geo_done_r <= 1'b0;
-      end else if (geo_done_pipe_r[1]) begin
-        geo_done_r <= 1'b1;
-      end
+      geo1_valid_r <= i_setup_elem_valid;
+      geo2_valid_r <= geo1_valid_r;
+      geo3_valid_r <= geo2_valid_r;
     end
   end
 
@@ -177,6 +177,8 @@ module mbf_apod
     // Offset of the element from each beam origin
     geo1_channel_r <= i_setup_channel;
     geo1_dead_r    <= i_setup_elem.dead;
+    geo1_normal_sin_r <= i_setup_elem.normal_sin;
+    geo1_normal_cos_r <= i_setup_elem.normal_cos;
     for (int b = 0; b < NUM_BEAMS; b++) begin
       geo1_dx_r[b] <= DIFF_KEEP_W'(($signed(
           {i_setup_pos.x[SPOS_W-1], i_setup_pos.x}
@@ -261,6 +263,96 @@ module mbf_apod
   end
 
   // --------------------------------------------------------------------------
+  // Acceptance cutoff: accepted zone interval of every pair
+  // --------------------------------------------------------------------------
+  logic                                                        line_ready;
+  logic       [       SIN_W-1:0]                               line_sin;
+  logic       [   NUM_BEAMS-1:0][   OFFSET_W-1:0]              line_offset_x;
+  logic       [   NUM_BEAMS-1:0][   OFFSET_W-1:0]              line_offset_z;
+  logic       [   NUM_BEAMS-1:0][     STEP_W-1:0]              line_step_x;
+  logic       [   NUM_BEAMS-1:0][     STEP_W-1:0]              line_step_z;
+  direction_t [   NUM_BEAMS-1:0]                               line_direction;
+  logic       [   NUM_BEAMS-1:0][DIFF_KEEP_W-1:0]              diff_x;
+  logic       [   NUM_BEAMS-1:0][DIFF_KEEP_W-1:0]              diff_z;
+  logic                                                        bound_valid;
+  logic       [   CHANNEL_W-1:0]                               bound_channel;
+  logic       [BOUND_WORD_W-1:0]                               bound_word;
+  logic       [       LANES-1:0][  NUM_BEAMS-1:0][BOUND_W-1:0] bound_read;
+
+  mbf_apod_line #(
+      .SIN_W   (SIN_W),
+      .OFFSET_W(OFFSET_W),
+      .STEP_W  (STEP_W)
+  ) u_line (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_setup    (i_setup_entry_valid),
+      .i_start    (i_setup_entry.start_sample),
+      .i_step     (i_setup_entry.depth_step),
+      .i_cos      (i_setup_entry.accept_cos),
+      .i_direction(line_direction),
+      .o_ready    (line_ready),
+      .o_sin      (line_sin),
+      .o_offset_x (line_offset_x),
+      .o_offset_z (line_offset_z),
+      .o_step_x   (line_step_x),
+      .o_step_z   (line_step_z)
+  );
+
+  always_comb begin
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      line_direction[b] = i_setup_entry.beam[b].direction;
+      diff_x[b] = geo1_dx_r[b];
+      diff_z[b] = geo1_dz_r[b];
+    end
+  end
+
+  mbf_apod_accept #(
+      .DIFF_W  (DIFF_KEEP_W),
+      .SIN_W   (SIN_W),
+      .OFFSET_W(OFFSET_W),
+      .STEP_W  (STEP_W),
+      .ZONE_W  (ZONE_INDEX_W)
+  ) u_accept (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cos       (i_setup_entry.accept_cos),
+      .i_sin       (line_sin),
+      .i_offset_x  (line_offset_x),
+      .i_offset_z  (line_offset_z),
+      .i_step_x    (line_step_x),
+      .i_step_z    (line_step_z),
+      .i_valid     (geo1_valid_r),
+      .i_channel   (geo1_channel_r),
+      .i_normal_sin(geo1_normal_sin_r),
+      .i_normal_cos(geo1_normal_cos_r),
+      .i_diff_x    (diff_x),
+      .i_diff_z    (diff_z),
+      .o_valid     (bound_valid),
+      .o_channel   (bound_channel),
+      .o_bounds    (bound_word)
+  );
+
+  for (genvar j = 0; j < LANES; j++) begin : g_bound_store
+    logic [BOUND_WORD_W-1:0] read_word;
+
+    mbf_ram_tp #(
+        .DEPTH(STORE_DEPTH),
+        .WIDTH(BOUND_WORD_W)
+    ) u_store (
+        .i_clk    (i_clk),
+        .i_wr_en  (bound_valid && bound_channel[LANE_W-1:0] == LANE_W'(j)),
+        .i_wr_addr({~line_set_r, bound_channel[CHANNEL_W-1:LANE_W]}),
+        .i_wr_data(bound_word),
+        .i_rd_en  (issue),
+        .i_rd_addr({issue_set, issue_slot}),
+        .o_rd_data(read_word)
+    );
+
+    assign bound_read[j] = read_word;
+  end
+
+  // --------------------------------------------------------------------------
   // Reciprocal depth
   // --------------------------------------------------------------------------
   logic                            seed_ready;
@@ -290,45 +382,68 @@ module mbf_apod
   // Zone jobs
   // --------------------------------------------------------------------------
   // The running line's job fills the stage set with the zone after next. The
-  // shadow job fills zones 0 and 1 of the next line in the cycles left over.
-  logic                                      line_bank_r;
-  logic                                      line_tap_r;
-  logic                                      epoch_r;
-  logic                                      job_pending_r;
-  logic                                      job_active_r;
-  logic         [ SLOT_W-1:0]                job_slot_r;
-  logic         [RECIP_W-1:0]                job_recip_r;
-  logic                                      shadow_job_started_r;
-  logic                                      shadow_job_active_r;
-  logic                                      shadow_job_zone_r;
-  logic         [ SLOT_W-1:0]                shadow_job_slot_r;
-  logic                                      shadow_ready_r;
-  logic                                      stage_valid_r;
-  logic                                      issue_current;
-  logic                                      issue_shadow;
-  logic                                      issue_bank;
-  logic         [RECIP_W-1:0]                issue_recip;
-  job_tag_t                                  issue_tag;
-  logic                                      eval_write;
-  job_tag_t                                  eval_tag;
-  logic         [  TAG_W-1:0]                eval_tag_bits;
-  apod_weight_t [  LANES-1:0][NUM_BEAMS-1:0] eval_weight;
+  // shadow job fills zones 0 and 1 of the next line in the cycles left over,
+  // one slot of eight channels as soon as all of them have their bounds.
+  logic                                           line_bank_r;
+  logic                                           line_tap_r;
+  logic                                           epoch_r;
+  logic                                           job_pending_r;
+  logic                                           job_active_r;
+  logic         [      SLOT_W-1:0]                job_slot_r;
+  logic         [     RECIP_W-1:0]                job_recip_r;
+  logic         [ZONE_INDEX_W-1:0]                job_zone_r;
+  logic         [ZONE_INDEX_W-1:0]                next_zone_r;
+  logic         [SLOT_COUNT_W-1:0]                slot_count_r    [SLOTS];
+  logic         [       SLOTS-1:0]                slot_full;
+  logic         [       SLOTS-1:0]                issued_r        [    2];
+  logic         [       SLOTS-1:0]                candidates;
+  logic         [    LANDED_W-1:0]                shadow_landed_r;
+  logic                                           shadow_open;
+  logic                                           shadow_job_zone;
+  logic         [      SLOT_W-1:0]                shadow_job_slot;
+  logic                                           shadow_ready_r;
+  logic         [ZONE_INDEX_W-1:0]                issue_zone;
+  logic                                           stage_valid_r;
+  logic                                           issue_current;
+  logic                                           issue_shadow;
+  logic                                           issue_bank;
+  logic         [     RECIP_W-1:0]                issue_recip;
+  job_tag_t                                       issue_tag;
+  logic                                           eval_write;
+  job_tag_t                                       eval_tag;
+  logic         [       TAG_W-1:0]                eval_tag_bits;
+  apod_weight_t [       LANES-1:0][NUM_BEAMS-1:0] eval_weight;
 
+  // Slots whose channels all have their bounds, zone 0 ahead of zone 1
+  always_comb begin
+    for (int j = 0; j < SLOTS; j++) begin
+      slot_full[j] = slot_count_r[j] == SLOT_COUNT_W'(LANES);
+    end
+    shadow_job_zone = ~|(slot_full & ~issued_r[0]);
+    candidates      = slot_full & ~issued_r[shadow_job_zone];
+    shadow_job_slot = '0;
+    for (int j = SLOTS - 1; j >= 0; j--) begin
+      if (candidates[j]) shadow_job_slot = SLOT_W'(j);
+    end
+  end
+
+  assign shadow_open   = shadow_pending_r && seed_ready && !shadow_tap_r && |candidates;
   assign job_take      = job_pending_r && !job_active_r && run_valid && !line_switch;
   assign issue_current = job_active_r;
-  assign issue_shadow  = !job_active_r && shadow_job_active_r;
+  assign issue_shadow  = !job_active_r && shadow_open;
   assign issue         = issue_current || issue_shadow;
-  assign issue_slot    = issue_current ? job_slot_r : shadow_job_slot_r;
+  assign issue_slot    = issue_current ? job_slot_r : shadow_job_slot;
   assign issue_set     = issue_current ? line_set_r : ~line_set_r;
   assign issue_bank    = issue_current ? line_bank_r : shadow_bank_r;
-  assign issue_recip   = issue_current ? job_recip_r : seed[shadow_job_zone_r];
+  assign issue_recip   = issue_current ? job_recip_r : seed[shadow_job_zone];
+  assign issue_zone    = issue_current ? job_zone_r : ZONE_INDEX_W'(shadow_job_zone);
 
   always_comb begin
     issue_tag.slot  = issue_slot;
     issue_tag.epoch = epoch_r;
     if (issue_current) begin
       issue_tag.dest = DEST_STAGE;
-    end else if (shadow_job_zone_r) begin
+    end else if (shadow_job_zone) begin
       issue_tag.dest = DEST_SHADOW1;
     end else begin
       issue_tag.dest = DEST_SHADOW0;
@@ -337,21 +452,23 @@ module mbf_apod
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      line_set_r           <= 1'b0;
-      line_bank_r          <= 1'b0;
-      line_tap_r           <= 1'b1;
-      epoch_r              <= 1'b0;
-      zone_pos_r           <= '0;
-      job_pending_r        <= 1'b0;
-      job_active_r         <= 1'b0;
-      job_slot_r           <= '0;
-      job_recip_r          <= '0;
-      shadow_job_started_r <= 1'b0;
-      shadow_job_active_r  <= 1'b0;
-      shadow_job_zone_r    <= 1'b0;
-      shadow_job_slot_r    <= '0;
-      shadow_ready_r       <= 1'b0;
-      stage_valid_r        <= 1'b0;
+      line_set_r    <= 1'b0;
+      line_bank_r   <= 1'b0;
+      line_tap_r    <= 1'b1;
+      epoch_r       <= 1'b0;
+      zone_pos_r    <= '0;
+      job_pending_r <= 1'b0;
+      job_active_r  <= 1'b0;
+      job_slot_r    <= '0;
+      job_recip_r   <= '0;
+      job_zone_r    <= '0;
+      next_zone_r   <= '0;
+      for (int j = 0; j < SLOTS; j++) slot_count_r[j] <= '0;
+      issued_r[0]     <= '0;
+      issued_r[1]     <= '0;
+      shadow_landed_r <= '0;
+      shadow_ready_r  <= 1'b0;
+      stage_valid_r   <= 1'b0;
     end else begin
       // Line switch and zone position
       if (line_switch) begin
@@ -360,6 +477,7 @@ module mbf_apod
         line_tap_r    <= shadow_tap_r;
         epoch_r       <= ~epoch_r;
         zone_pos_r    <= ZONE_W'(1);
+        next_zone_r   <= ZONE_INDEX_W'(2);
         job_pending_r <= 1'b1;
         job_active_r  <= 1'b0;
         stage_valid_r <= 1'b0;
@@ -379,6 +497,8 @@ module mbf_apod
           job_active_r <= 1'b1;
           job_slot_r   <= '0;
           job_recip_r  <= run_recip;
+          job_zone_r   <= next_zone_r;
+          next_zone_r  <= next_zone_r + 1'b1;
         end else if (issue_current) begin
           job_slot_r <= job_slot_r + 1'b1;
           if (&job_slot_r) begin
@@ -392,29 +512,26 @@ module mbf_apod
         end
       end
 
-      // Shadow job, once geometry and seeds are in
+      // Shadow job, slot by slot once the seeds are in
       if (i_setup_entry_valid) begin
-        shadow_job_started_r <= 1'b0;
-        shadow_job_active_r  <= 1'b0;
-        shadow_ready_r       <= 1'b0;
+        for (int j = 0; j < SLOTS; j++) slot_count_r[j] <= '0;
+        issued_r[0]     <= '0;
+        issued_r[1]     <= '0;
+        shadow_landed_r <= '0;
+        shadow_ready_r  <= 1'b0;
       end else begin
-        if (shadow_pending_r && geo_done_r && seed_ready && !shadow_tap_r
-            && !shadow_job_started_r) begin
-          shadow_job_started_r <= 1'b1;
-          shadow_job_active_r  <= 1'b1;
-          shadow_job_zone_r    <= 1'b0;
-          shadow_job_slot_r    <= '0;
-        end else if (issue_shadow) begin
-          shadow_job_slot_r <= shadow_job_slot_r + 1'b1;
-          if (&shadow_job_slot_r) begin
-            shadow_job_zone_r <= 1'b1;
-            if (shadow_job_zone_r) begin
-              shadow_job_active_r <= 1'b0;
-            end
-          end
+        if (bound_valid) begin
+          slot_count_r[bound_channel[CHANNEL_W-1:LANE_W]] <=
+              slot_count_r[bound_channel[CHANNEL_W-1:LANE_W]] + 1'b1;
         end
-        if (eval_write && eval_tag.dest == DEST_SHADOW1 && &eval_tag.slot) begin
-          shadow_ready_r <= 1'b1;
+        if (issue_shadow) begin
+          issued_r[shadow_job_zone][shadow_job_slot] <= 1'b1;
+        end
+        if (eval_write && eval_tag.dest != DEST_STAGE) begin
+          shadow_landed_r <= shadow_landed_r + 1'b1;
+          if (shadow_landed_r == LANDED_W'(2 * SLOTS - 1)) begin
+            shadow_ready_r <= 1'b1;
+          end
         end
       end
     end
@@ -427,7 +544,8 @@ module mbf_apod
       .LANES  (LANES),
       .GATE_W (GATE_W),
       .RECIP_W(RECIP_W),
-      .TAG_W  (TAG_W)
+      .TAG_W  (TAG_W),
+      .ZONE_W (ZONE_INDEX_W)
   ) u_eval (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -436,7 +554,9 @@ module mbf_apod
       .i_tag       (issue_tag),
       .i_bank      (issue_bank),
       .i_recip     (issue_recip),
+      .i_zone      (issue_zone),
       .i_gate      (gate_read),
+      .i_bounds    (bound_read),
       .o_write     (eval_write),
       .o_tag       (eval_tag_bits),
       .o_weight    (eval_weight)
@@ -509,7 +629,8 @@ module mbf_apod
 
   // Fields of the broadcast that other units use
   logic unused_inputs;
-  assign unused_inputs = ^{i_setup_entry, i_setup_elem, i_front_depth, i_front_marker.last};
+  assign unused_inputs = ^{i_setup_entry, i_setup_elem, i_setup_done, i_front_depth,
+                           i_front_marker.last};
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -541,6 +662,18 @@ module mbf_apod
   a_job_recip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       zone_end |-> !job_active_r && !job_pending_r);
+
+  // The line constants must be in before the first element reaches them
+  a_line_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) geo1_valid_r |-> line_ready);
+
+  a_slot_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bound_valid |-> slot_count_r[bound_channel[CHANNEL_W-1:LANE_W]] < SLOT_COUNT_W'(LANES));
+
+  a_shadow_issue_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_shadow |-> !issued_r[shadow_job_zone][shadow_job_slot]);
 
   a_shadow_write_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

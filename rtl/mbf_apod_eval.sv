@@ -8,22 +8,25 @@ module mbf_apod_eval
     parameter int LANES   = 8,
     parameter int GATE_W  = 26,
     parameter int RECIP_W = 28,
-    parameter int TAG_W   = 6
+    parameter int TAG_W   = 6,
+    parameter int ZONE_W  = 13
 ) (
-    input  logic                                                     i_clk,
-    input  logic                                                     i_rst_n,
-    input  apod_weight_t [        1:0][APOD_ENTRIES-1:0]             i_apod_table,
+    input  logic                                                       i_clk,
+    input  logic                                                       i_rst_n,
+    input  apod_weight_t [        1:0][APOD_ENTRIES-1:0]               i_apod_table,
     // I0: issue
-    input  logic                                                     i_issue,
-    input  logic         [  TAG_W-1:0]                               i_tag,
-    input  logic                                                     i_bank,
-    input  logic         [RECIP_W-1:0]                               i_recip,
-    // I1: gate values from the geometry store
-    input  logic         [  LANES-1:0][   NUM_BEAMS-1:0][GATE_W-1:0] i_gate,
+    input  logic                                                       i_issue,
+    input  logic         [  TAG_W-1:0]                                 i_tag,
+    input  logic                                                       i_bank,
+    input  logic         [RECIP_W-1:0]                                 i_recip,
+    input  logic         [ ZONE_W-1:0]                                 i_zone,
+    // I1: gate values and accepted zones from the geometry stores
+    input  logic         [  LANES-1:0][   NUM_BEAMS-1:0][  GATE_W-1:0] i_gate,
+    input  logic         [  LANES-1:0][   NUM_BEAMS-1:0][2*ZONE_W-1:0] i_bounds,
     // I3: weights
-    output logic                                                     o_write,
-    output logic         [  TAG_W-1:0]                               o_tag,
-    output apod_weight_t [  LANES-1:0][   NUM_BEAMS-1:0]             o_weight
+    output logic                                                       o_write,
+    output logic         [  TAG_W-1:0]                                 o_tag,
+    output apod_weight_t [  LANES-1:0][   NUM_BEAMS-1:0]               o_weight
 );
 
   localparam int MANTISSA_W = 16;
@@ -53,6 +56,7 @@ module mbf_apod_eval
   logic [   SHIFT_W-1:0]            shift_r;
   logic [MANTISSA_W-1:0]            mantissa_r;
   logic [MANTISSA_W-1:0]            mantissa_2_r;
+  logic [    ZONE_W-1:0]            zone_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -68,6 +72,7 @@ module mbf_apod_eval
     shift_r      <= leading_zeros;
     mantissa_r   <= mantissa;
     mantissa_2_r <= mantissa_r;
+    zone_r       <= i_zone;
   end
 
   // --------------------------------------------------------------------------
@@ -78,6 +83,7 @@ module mbf_apod_eval
       logic [        WIDE_W-1:0] shifted;
       logic [    MANTISSA_W-1:0] scaled_r;
       logic                      overflow_r;
+      logic                      accepted_r;
       logic [PRODUCT_W_FULL-1:0] product;
       logic [  APOD_INDEX_W-1:0] index_r;
       logic                      inside_r;
@@ -86,8 +92,9 @@ module mbf_apod_eval
       assign shifted = {i_gate[l][b], GUARD'(0)} >> shift_r;
 
       always_ff @(posedge i_clk) begin
-        scaled_r   <= shifted[MANTISSA_W-1:0];
+        scaled_r <= shifted[MANTISSA_W-1:0];
         overflow_r <= |shifted[WIDE_W-1:MANTISSA_W];
+        accepted_r <= zone_r >= i_bounds[l][b][ZONE_W+:ZONE_W] && zone_r <= i_bounds[l][b][ZONE_W-1:0];
       end
 
       // I2: normalized lateral position times 128
@@ -95,7 +102,7 @@ module mbf_apod_eval
 
       always_ff @(posedge i_clk) begin
         index_r  <= product[PRODUCT_W_FULL-2-:APOD_INDEX_W];
-        inside_r <= !overflow_r && !product[PRODUCT_W_FULL-1];
+        inside_r <= accepted_r && !overflow_r && !product[PRODUCT_W_FULL-1];
       end
 
       // I3: window table

@@ -7,6 +7,8 @@ dv/models/RM_IHPSG13_1P_512x64_c2_bm_bist.sv
 dv/models/RM_IHPSG13_2P_256x32_c2_bm_bist.sv
 rtl/mbf_ram_tp.sv
 rtl/mbf_apod_recip.sv
+rtl/mbf_apod_line.sv
+rtl/mbf_apod_accept.sv
 rtl/mbf_apod_eval.sv
 rtl/mbf_apod.sv
 dv/unit/apod/tb_mbf_apod.sv

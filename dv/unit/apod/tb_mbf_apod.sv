@@ -9,7 +9,9 @@ module tb_mbf_apod;
   localparam real SAMPLE_UNIT_MM = 1540.0 / 64.0e6 * 1.0e3;
   localparam int ZONE = 16;
   localparam int WATCHDOG_CYCLES = 400000;
-  localparam int SWITCH_LIMIT = 22;
+  localparam int SWITCH_LIMIT = 16;
+  localparam int SHUFFLED_SWITCH_LIMIT = 21;
+  localparam int ENTRY_GAP = 8;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -71,6 +73,7 @@ module tb_mbf_apod;
     int  beams;
     bit  tap;
     int  bank;
+    int  accept;
     real pos_x[NUM_CHANNELS];
     real pos_z[NUM_CHANNELS];
     bit  dead[NUM_CHANNELS];
@@ -81,6 +84,8 @@ module tb_mbf_apod;
     real lateral[NUM_CHANNELS][NUM_BEAMS];
     real slack[NUM_CHANNELS][NUM_BEAMS];
     spoint_t pos_q[NUM_CHANNELS];
+    normal_t normal_sin_q[NUM_CHANNELS];
+    normal_t normal_cos_q[NUM_CHANNELS];
     spoint_t org_q[NUM_BEAMS];
     dir_t    sin_q[NUM_BEAMS];
     dir_t    cos_q[NUM_BEAMS];
@@ -90,10 +95,15 @@ module tb_mbf_apod;
   longint checked = 0;
   longint weighted = 0;
   int worst_switch = 0;
+  int worst_shuffled_switch = 0;
+  bit setup_shuffled = 1'b0;
   event line_started;
   longint cycle = 0;
   longint done_cycle = 0;
   int free_switches = 0;
+  longint accept_cut = 0;
+  longint accept_kept = 0;
+  longint accept_edge = 0;
 
   always @(posedge clk) cycle++;
 
@@ -110,10 +120,14 @@ module tb_mbf_apod;
     return dir_t'(longint'($floor(value * 8388608.0 + 0.5)));
   endfunction
 
+  function automatic normal_t to_normal(real value);
+    return normal_t'(longint'($floor(value * 16384.0 + 0.5)));
+  endfunction
+
   // Geometry of one line: probe kind 0 linear, 1 phased, 2 convex
   task automatic make_line(output line_t line, input int kind, input int start, input int length,
                            input int step, input int fnum, input int beams, input int bank,
-                           input real steer_deg, input int dead_count);
+                           input real steer_deg, input int dead_count, input int accept = 0);
     real pitch, radius, angle, theta;
     int aperture_start;
     line.start  = start;
@@ -123,10 +137,13 @@ module tb_mbf_apod;
     line.beams  = beams;
     line.tap    = 1'b0;
     line.bank   = bank;
+    line.accept = accept;
     aperture_start = $urandom_range(0, 127);
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       int e;
       e = aperture_start + ((c - aperture_start) % 64 + 64) % 64;
+      line.normal_sin_q[c] = to_normal(0.0);
+      line.normal_cos_q[c] = to_normal(1.0);
       unique case (kind)
         0: begin
           pitch = 0.3 / SAMPLE_UNIT_MM;
@@ -143,6 +160,8 @@ module tb_mbf_apod;
           angle = (real'(e) - 95.5) * 0.35 / 60.0;
           line.pos_x[c] = radius * $sin(angle);
           line.pos_z[c] = radius * $cos(angle) - radius;
+          line.normal_sin_q[c] = to_normal($sin(angle));
+          line.normal_cos_q[c] = to_normal($cos(angle));
         end
       endcase
       line.dead[c] = 1'b0;
@@ -154,7 +173,8 @@ module tb_mbf_apod;
       center_z = 0.5 * (line.pos_z[31] + line.pos_z[32]);
       theta = (steer_deg + 0.6 * (real'(b) - 1.5)) * PI / 180.0;
       if (kind == 2) begin
-        theta = $atan2(center_x, center_z + 60.0 / SAMPLE_UNIT_MM) + (real'(b) - 1.5) * 0.004;
+        theta = $atan2(center_x, center_z + 60.0 / SAMPLE_UNIT_MM) + (real'(b) - 1.5) * 0.004 +
+            steer_deg * PI / 180.0;
       end
       line.org_x[b] = center_x + (kind == 0 ? (real'(b) - 1.5) * 6.0 : 0.0);
       line.org_z[b] = center_z;
@@ -196,13 +216,40 @@ module tb_mbf_apod;
     int index_high;
   } allowed_t;
 
-  function automatic allowed_t allowed(line_t line, int c, int b, int zone);
+  // Acceptance of a pair at the zone's first depth: 1 inside, 0 outside, 2
+  // within the documented tolerance of the cutoff angle
+  function automatic int accepted(line_t line, int c, int b, int zone);
+    real s, r, fx, fz, vx, vz, nx, nz, length, cosine, angle, limit, tolerance;
+    s = real'(line.step) / 16384.0;
+    r = real'(line.start + ZONE * zone) * s;
+    fx = real'(line.org_q[b].x) / 4096.0 + r * real'(line.sin_q[b]) / 8388608.0;
+    fz = real'(line.org_q[b].z) / 4096.0 + r * real'(line.cos_q[b]) / 8388608.0;
+    vx = fx - real'(line.pos_q[c].x) / 4096.0;
+    vz = fz - real'(line.pos_q[c].z) / 4096.0;
+    nx = real'(line.normal_sin_q[c]);
+    nz = real'(line.normal_cos_q[c]);
+    length = $sqrt(vx * vx + vz * vz);
+    cosine = (vx * nx + vz * nz) / (length * $sqrt(nx * nx + nz * nz));
+    if (cosine > 1.0) cosine = 1.0;
+    if (cosine < -1.0) cosine = -1.0;
+    angle = $acos(cosine);
+    limit = $acos(real'(line.accept) / 4096.0);
+    tolerance = 1.0 / 1024.0 + (1.0 / 16.0 + real'(zone) / 16384.0) / length;
+    if (angle - limit > tolerance) return 0;
+    if (limit - angle > tolerance) return 1;
+    return 2;
+  endfunction
+
+  function automatic allowed_t allowed(line_t line, int c, int b, int zone, bit use_accept = 1'b1);
     allowed_t a;
     real r, r_before, p, spread, relative, p_low, p_high, s;
+    int acceptance;
     a.zero_ok = 1'b1;
     a.index_low = 0;
     a.index_high = -1;
     if (line.tap || line.dead[c] || b > line.beams) return a;
+    acceptance = use_accept ? accepted(line, c, b, zone) : 1;
+    if (acceptance == 0) return a;
     s = real'(line.step) / 16384.0;
     r = real'(line.start + ZONE * zone) * s;
     if (r < 16.0) r = 16.0;
@@ -220,7 +267,7 @@ module tb_mbf_apod;
     if (p_low >= 128.0) return a;
     a.index_low = (p_low < 0.0) ? 0 : int'($floor(p_low));
     a.index_high = (p_high >= 128.0) ? 127 : int'($floor(p_high));
-    a.zero_ok = (p_high >= 128.0);
+    a.zero_ok = (p_high >= 128.0) || acceptance == 2;
     return a;
   endfunction
 
@@ -250,7 +297,8 @@ module tb_mbf_apod;
   // --------------------------------------------------------------------------
   // Setup broadcast
   // --------------------------------------------------------------------------
-  task automatic broadcast(line_t line, int tag);
+  // Channels go in channel order as the delay engine sends them, or shuffled
+  task automatic broadcast(line_t line, int tag, bit shuffle = 1'b0);
     int order[NUM_CHANNELS];
     @(negedge clk);
     setup_entry = '0;
@@ -258,6 +306,7 @@ module tb_mbf_apod;
     setup_entry.length = 16'(line.length);
     setup_entry.depth_step = DEPTH_STEP_W'(line.step);
     setup_entry.f_number = FNUM_W'(line.fnum);
+    setup_entry.accept_cos = CUTOFF_W'(line.accept);
     setup_entry.beams_minus_one = BEAM_W'(line.beams);
     setup_entry.out_mode = line.tap ? OUT_TAP : OUT_BEAM;
     setup_entry.aperture_start = '0;
@@ -272,14 +321,18 @@ module tb_mbf_apod;
     setup_entry_valid = 1'b1;
     @(negedge clk);
     setup_entry_valid = 1'b0;
+    repeat (ENTRY_GAP - 1 + $urandom_range(0, 6)) @(negedge clk);
     for (int c = 0; c < NUM_CHANNELS; c++) order[c] = c;
-    order.shuffle();
+    if (shuffle) order.shuffle();
+    setup_shuffled = shuffle;
     if (!line.tap) begin
       for (int n = 0; n < NUM_CHANNELS; n++) begin
         setup_elem_valid = 1'b1;
         setup_channel = CHANNEL_W'(order[n]);
         setup_elem = '0;
         setup_elem.dead = line.dead[order[n]];
+        setup_elem.normal_sin = line.normal_sin_q[order[n]];
+        setup_elem.normal_cos = line.normal_cos_q[order[n]];
         setup_pos = line.pos_q[order[n]];
         @(negedge clk);
         setup_elem_valid = 1'b0;
@@ -326,7 +379,13 @@ module tb_mbf_apod;
           break;
         end
       end
-      if (k == 0 && waited > worst_switch) worst_switch = waited;
+      // Cycles from the setup end to o_ready when the front waits for the setup
+      if (k == 0 && waited != 0) begin
+        int cost;
+        cost = int'(cycle - done_cycle);
+        if (setup_shuffled && cost > worst_shuffled_switch) worst_shuffled_switch = cost;
+        if (!setup_shuffled && cost > worst_switch) worst_switch = cost;
+      end
       // A setup that finished well before the switch must cost nothing
       if (k == 0 && cycle - done_cycle > 40) begin
         if (waited != 0) fail($sformatf("switch waited %0d cycles after an early setup", waited));
@@ -340,6 +399,14 @@ module tb_mbf_apod;
         for (int b = 0; b < NUM_BEAMS; b++) begin
           now_allowed[c][b]  = allowed(line, c, b, zone);
           next_allowed[c][b] = allowed(line, c, b, zone + 1);
+          if (k % ZONE == 0 && !line.tap && !line.dead[c] && b <= line.beams) begin
+            int acceptance;
+            acceptance = accepted(line, c, b, zone);
+            if (acceptance == 0 && can_be_nonzero(allowed(line, c, b, zone, 1'b0), line.bank))
+              accept_cut++;
+            if (acceptance == 1 && line.accept != 0) accept_kept++;
+            if (acceptance == 2) accept_edge++;
+          end
           if (!weight_ok(now_allowed[c][b], line.bank, weight[c][b])) begin
             fail($sformatf(
                  "k=%0d c=%0d b=%0d weight %0d outside [%0d,%0d] zero %0d",
@@ -414,7 +481,7 @@ module tb_mbf_apod;
           begin
             @(line_started);
             repeat ($urandom_range(0, 20)) @(negedge clk);
-            broadcast(lines[n+1], n + 1);
+            broadcast(lines[n+1], n + 1, n % 2 == 1);
           end
         join
       end else begin
@@ -472,6 +539,17 @@ module tb_mbf_apod;
     lines.push_back(line);
     make_line(line, 2, 10, 300, 16'h2000, 20, 3, 0, 0.0, 2);
     lines.push_back(line);
+
+    // Acceptance cutoff: convex probe of 60 mm radius with 45-degree lines,
+    // phased probe steered past and inside the cutoff
+    make_line(line, 2, 100, 800, 16'h2000, 12, 3, 1, 45.0, 1, 2896);
+    lines.push_back(line);
+    make_line(line, 2, 60, 400, 16'h2000, 8, 3, 0, -45.0, 0, 0);
+    lines.push_back(line);
+    make_line(line, 1, 40, 900, 16'h2000, 10, 3, 1, 45.0, 2, 3138);
+    lines.push_back(line);
+    make_line(line, 1, 80, 600, 16'h2000, 16, 3, 0, -30.0, 0, 2048);
+    lines.push_back(line);
     sequence_lines();
 
     // Start right after the setup of a line that follows an idle front
@@ -481,7 +559,7 @@ module tb_mbf_apod;
 
     // Reset in mid-line, then a fresh setup and line
     make_line(line, 1, 150, 400, 16'h2000, 24, 3, 1, -30.0, 2);
-    broadcast(line, 13);
+    broadcast(line, 13, 1'b1);
     run_line(line, 10, 13, 77);
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -494,10 +572,16 @@ module tb_mbf_apod;
     run_line(line, 10, 14);
 
     repeat (10) @(negedge clk);
-    $display("WORST apod switch wait %0d cycles after setup done, %0d free switches", worst_switch,
-             free_switches);
+    $display(
+        "WORST apod o_ready %0d cycles after setup done (%0d with shuffled channels), %0d free switches",
+        worst_switch, worst_shuffled_switch, free_switches);
+    $display(
+        "ACCEPT cutoff: %0d pair-zones cut inside the lateral aperture, %0d kept, %0d at the edge",
+        accept_cut, accept_kept, accept_edge);
     if (free_switches < 4) fail("too few overlapped switches");
+    if (accept_cut < 100 || accept_kept < 100) fail("acceptance cutoff barely exercised");
     if (worst_switch > SWITCH_LIMIT) fail("line switch too slow");
+    if (worst_shuffled_switch > SHUFFLED_SWITCH_LIMIT) fail("line switch too slow, shuffled");
     if (checked == 0) fail("nothing checked");
     if (errors == 0) begin
       $display("PASS tb_mbf_apod (%0d pair checks, %0d weighted)", checked, weighted);

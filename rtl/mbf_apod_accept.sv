@@ -1,0 +1,278 @@
+// ============================================================================
+// mbf_apod_accept.sv : accepted zone interval of every element-beam pair
+// ============================================================================
+
+module mbf_apod_accept
+  import mbf_pkg::*;
+#(
+    parameter int DIFF_W   = 23,
+    parameter int SIN_W    = 13,
+    parameter int OFFSET_W = 23,
+    parameter int STEP_W   = 22,
+    parameter int ZONE_W   = 13
+) (
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    // Line constants
+    input  logic    [ CUTOFF_W-1:0]               i_cos,
+    input  logic    [    SIN_W-1:0]               i_sin,
+    input  logic    [NUM_BEAMS-1:0][OFFSET_W-1:0] i_offset_x,
+    input  logic    [NUM_BEAMS-1:0][OFFSET_W-1:0] i_offset_z,
+    input  logic    [NUM_BEAMS-1:0][  STEP_W-1:0] i_step_x,
+    input  logic    [NUM_BEAMS-1:0][  STEP_W-1:0] i_step_z,
+    // A0: element, offsets from the beam origins in Q.6
+    input  logic                                  i_valid,
+    input  logic    [CHANNEL_W-1:0]               i_channel,
+    input  normal_t                               i_normal_sin,
+    input  normal_t                               i_normal_cos,
+    input  logic    [NUM_BEAMS-1:0][  DIFF_W-1:0] i_diff_x,
+    input  logic    [NUM_BEAMS-1:0][  DIFF_W-1:0] i_diff_z,
+    // A7: accepted zones, {first, last} per beam
+    output logic                                  o_valid,
+    output logic    [CHANNEL_W-1:0]               o_channel,
+    output logic    [NUM_BEAMS-1:0][2*ZONE_W-1:0] o_bounds
+);
+
+  localparam int EDGES = 2;
+  localparam int ROTATE_SHIFT = NORMAL_FRAC;
+  localparam int PRODUCT_SHIFT = 12;
+  localparam int FACTOR_W = SIN_W + 1;
+  localparam int ROTATED_W = NORMAL_W + FACTOR_W + 1;
+  localparam int EDGE_W = ROTATED_W - ROTATE_SHIFT;
+  localparam int V_W = DIFF_W + 1;
+  localparam int C_FULL_W = EDGE_W + V_W + 1;
+  localparam int A_FULL_W = EDGE_W + STEP_W + 1;
+  localparam int C_W = C_FULL_W - PRODUCT_SHIFT;
+  localparam int A_W = A_FULL_W - PRODUCT_SHIFT;
+  localparam int DIV_W = A_W - 1;
+  localparam int REM_W = DIV_W + 1;
+  localparam int FEED_W = 3;
+  localparam int STEPS = ZONE_W;
+  localparam int PER_STAGE = 3;
+  localparam int STAGES = (STEPS - 1) / PER_STAGE;
+  localparam logic [ZONE_W-1:0] ZONE_LAST = '1;
+
+  typedef struct packed {
+    logic [REM_W-1:0]  remainder;
+    logic [DIV_W-1:0]  divisor;
+    logic [ZONE_W-1:0] quotient;
+    logic [FEED_W-1:0] feed;
+    logic              a_pos;
+    logic              a_neg;
+    logic              c_neg;
+    logic              saturated;
+  } division_t;
+
+  typedef division_t [NUM_BEAMS-1:0][EDGES-1:0] division_set_t;
+
+  // --------------------------------------------------------------------------
+  // A1: cone edges and offset of the zone-0 focus from the element
+  // --------------------------------------------------------------------------
+  // Edge 0 is the normal turned by +acos(c), edge 1 the negated normal turned
+  // by -acos(c), so that F - E inside the cone has cross(edge, F - E) >= 0
+  // on both.
+  logic        [          2:1]                valid_r;
+  logic        [          2:1][CHANNEL_W-1:0] channel_r;
+  logic signed [   EDGE_W-1:0]                edge_x_r  [    EDGES];
+  logic signed [   EDGE_W-1:0]                edge_z_r  [    EDGES];
+  logic signed [      V_W-1:0]                focus_x_r [NUM_BEAMS];
+  logic signed [      V_W-1:0]                focus_z_r [NUM_BEAMS];
+  logic signed [ROTATED_W-1:0]                sin_c;
+  logic signed [ROTATED_W-1:0]                cos_c;
+  logic signed [ROTATED_W-1:0]                sin_s;
+  logic signed [ROTATED_W-1:0]                cos_s;
+  logic signed [ FACTOR_W-1:0]                factor_c;
+  logic signed [ FACTOR_W-1:0]                factor_s;
+
+  assign factor_c = $signed({2'b00, i_cos});
+  assign factor_s = $signed({1'b0, i_sin});
+  assign sin_c    = i_normal_sin * factor_c;
+  assign cos_c    = i_normal_cos * factor_c;
+  assign sin_s    = i_normal_sin * factor_s;
+  assign cos_s    = i_normal_cos * factor_s;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[1], i_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    channel_r   <= {channel_r[1], i_channel};
+    edge_x_r[0] <= EDGE_W'((sin_c + cos_s) >>> ROTATE_SHIFT);
+    edge_z_r[0] <= EDGE_W'((cos_c - sin_s) >>> ROTATE_SHIFT);
+    edge_x_r[1] <= EDGE_W'((cos_s - sin_c) >>> ROTATE_SHIFT);
+    edge_z_r[1] <= EDGE_W'((-(cos_c + sin_s)) >>> ROTATE_SHIFT);
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      focus_x_r[b] <= V_W'($signed(i_offset_x[b])) - V_W'($signed(i_diff_x[b]));
+      focus_z_r[b] <= V_W'($signed(i_offset_z[b])) - V_W'($signed(i_diff_z[b]));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // A2: cross products, z A + C 2^10 >= 0 accepts zone z on an edge
+  // --------------------------------------------------------------------------
+  logic signed [A_W-1:0] slope_r [NUM_BEAMS][EDGES];
+  logic signed [C_W-1:0] offset_r[NUM_BEAMS][EDGES];
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      for (int e = 0; e < EDGES; e++) begin
+        logic signed [A_FULL_W-1:0] slope_full;
+        logic signed [C_FULL_W-1:0] offset_full;
+        slope_full  = edge_x_r[e] * $signed(i_step_z[b]) - edge_z_r[e] * $signed(i_step_x[b]);
+        offset_full = edge_x_r[e] * focus_z_r[b] - edge_z_r[e] * focus_x_r[b];
+        slope_r[b][e]  <= A_W'(slope_full >>> PRODUCT_SHIFT);
+        offset_r[b][e] <= C_W'(offset_full >>> PRODUCT_SHIFT);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // A3: operands of |C| 2^10 / |A|
+  // --------------------------------------------------------------------------
+  logic          [STAGES+3:3]                stage_valid_r;
+  logic          [STAGES+3:3][CHANNEL_W-1:0] stage_channel_r;
+  division_set_t                             division_r      [3:STAGES+3];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= '0;
+    end else begin
+      stage_valid_r <= {stage_valid_r[STAGES+2:3], valid_r[2]};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage_channel_r <= {stage_channel_r[STAGES+2:3], channel_r[2]};
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      for (int e = 0; e < EDGES; e++) begin
+        logic [A_W-1:0] slope_abs;
+        logic [C_W-1:0] offset_abs;
+        slope_abs  = slope_r[b][e][A_W-1] ? A_W'(-slope_r[b][e]) : A_W'(slope_r[b][e]);
+        offset_abs = offset_r[b][e][C_W-1] ? C_W'(-offset_r[b][e]) : C_W'(offset_r[b][e]);
+        division_r[3][b][e].divisor <= DIV_W'(slope_abs);
+        division_r[3][b][e].remainder <= REM_W'(offset_abs >> FEED_W);
+        division_r[3][b][e].feed <= offset_abs[FEED_W-1:0];
+        division_r[3][b][e].quotient <= '0;
+        division_r[3][b][e].a_pos <= !slope_r[b][e][A_W-1] && |slope_r[b][e];
+        division_r[3][b][e].a_neg <= slope_r[b][e][A_W-1];
+        division_r[3][b][e].c_neg <= offset_r[b][e][C_W-1];
+        division_r[3][b][e].saturated <= (C_W + 4)'(offset_abs) >= ((C_W + 4)'(slope_abs) << FEED_W);
+      end
+    end
+
+    // A4 to A7: three quotient bits per cycle
+    for (int s = 4; s <= STAGES + 3; s++) begin
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        for (int e = 0; e < EDGES; e++) begin
+          division_t value;
+          value = division_r[s-1][b][e];
+          for (int k = 0; k < PER_STAGE; k++) begin
+            value = divide_step(value);
+          end
+          division_r[s][b][e] <= value;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Restoring division step
+  // --------------------------------------------------------------------------
+  function automatic division_t divide_step(division_t value);
+    division_t             next;
+    logic      [REM_W-1:0] shifted;
+    next      = value;
+    shifted   = {value.remainder[REM_W-2:0], value.feed[FEED_W-1]};
+    next.feed = value.feed << 1;
+    if (shifted >= REM_W'(value.divisor)) begin
+      next.remainder = shifted - REM_W'(value.divisor);
+      next.quotient  = {value.quotient[ZONE_W-2:0], 1'b1};
+    end else begin
+      next.remainder = shifted;
+      next.quotient  = {value.quotient[ZONE_W-2:0], 1'b0};
+    end
+    return next;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Last quotient bit, bounds of each edge and of the pair
+  // --------------------------------------------------------------------------
+  always_comb begin
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      logic [ZONE_W-1:0] first;
+      logic [ZONE_W-1:0] last;
+      first = '0;
+      last  = ZONE_LAST;
+      for (int e = 0; e < EDGES; e++) begin
+        division_t              value;
+        logic      [ REM_W-1:0] shifted;
+        logic                   digit;
+        logic      [ZONE_W-1:0] quotient;
+        logic                   inexact;
+        logic      [ZONE_W-1:0] edge_first;
+        logic      [ZONE_W-1:0] edge_last;
+        logic                   never;
+        value      = division_r[STAGES+3][b][e];
+        shifted    = {value.remainder[REM_W-2:0], value.feed[FEED_W-1]};
+        digit      = shifted >= REM_W'(value.divisor);
+        quotient   = {value.quotient[ZONE_W-2:0], digit};
+        inexact    = digit ? shifted != REM_W'(value.divisor) : |shifted;
+        edge_first = '0;
+        edge_last  = ZONE_LAST;
+        never      = 1'b0;
+        if (value.a_pos) begin
+          if (value.c_neg) begin
+            if (value.saturated || (&quotient && inexact)) begin
+              edge_first = ZONE_LAST;
+            end else begin
+              edge_first = quotient + ZONE_W'(inexact);
+            end
+          end
+        end else if (value.a_neg) begin
+          if (value.c_neg) begin
+            never = 1'b1;
+          end else if (!value.saturated) begin
+            edge_last = quotient;
+          end
+        end else begin
+          never = value.c_neg;
+        end
+        if (never) begin
+          edge_first = ZONE_LAST;
+          edge_last  = '0;
+        end
+        if (edge_first > first) first = edge_first;
+        if (edge_last < last) last = edge_last;
+      end
+      o_bounds[b] = {first, last};
+    end
+  end
+
+  assign o_valid   = stage_valid_r[STAGES+3];
+  assign o_channel = stage_channel_r[STAGES+3];
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Twelve steps have shifted out the feed bits and left the top digit free
+  for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_check
+    for (genvar e = 0; e < EDGES; e++) begin : g_edge
+      a_division_drained :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          stage_valid_r[STAGES+3] |-> division_r[STAGES+3][b][e].feed[FEED_W-2:0] == '0
+          && !division_r[STAGES+3][b][e].quotient[ZONE_W-1]);
+
+      a_remainder_below_divisor :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          stage_valid_r[STAGES+3] && !division_r[STAGES+3][b][e].saturated |->
+          division_r[STAGES+3][b][e].remainder < REM_W'(division_r[STAGES+3][b][e].divisor));
+    end
+  end
+`endif
+
+endmodule
