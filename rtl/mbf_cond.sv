@@ -243,11 +243,8 @@ module mbf_cond
       out_valid_r && index_seen_r |-> out_index_r == expected_index_r);
 
   a_count_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> count_r == $past(
-      count_r
-  ) + timestamp_t'($past(
-      i_adc_valid
-  )));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) |-> count_r == $past(count_r) + timestamp_t'($past(i_adc_valid)));
 `endif
 
 endmodule

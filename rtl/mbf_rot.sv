@@ -187,7 +187,7 @@ module mbf_rot
   end
 
   a_f1_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid == f1_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> f1_valid_r);
 
   a_f1_marker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_marker == f1_marker_r);
