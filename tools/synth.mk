@@ -1,0 +1,45 @@
+# ============================================================================
+# synth.mk : synthesis settings for the synth targets
+# ============================================================================
+
+# Slow corner of the PDK
+SYNTH_PDK        ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref
+SYNTH_CORNER     ?= slow_1p08V_125C
+SYNTH_CELL_LIB    = $(SYNTH_PDK)/sg13g2_stdcell/lib/sg13g2_stdcell_$(SYNTH_CORNER).lib
+SYNTH_TECH_LEF    = $(SYNTH_PDK)/sg13g2_stdcell/lef/sg13g2_tech.lef
+
+# SRAM macros behind the RAM wrappers
+SYNTH_MACROS      = RM_IHPSG13_1P_512x64_c2_bm_bist  \
+                    RM_IHPSG13_1P_1024x32_c2_bm_bist \
+                    RM_IHPSG13_1P_2048x64_c2_bm_bist \
+                    RM_IHPSG13_2P_256x32_c2_bm_bist
+SYNTH_MACRO_LIBS  = $(foreach macro,$(SYNTH_MACROS),$(SYNTH_PDK)/sg13g2_sram/lib/$(macro)_$(SYNTH_CORNER).lib)
+
+# Design inputs and run
+SYNTH_LIST       ?= rtl/mbf.f
+SYNTH_SDC        ?= syn/mbf.sdc
+SYNTH_THREADS    ?= 4
+SYNTH_DIR         = $(BUILD)/synth
+
+# The first Liberty file sets the units, so the cells go ahead of the macros.
+# The technology LEF gives wire loads of the process in place of the
+# wire-load model.
+SYNTH_RUN         = $(SYNTH_CMD) tools/synth.tcl                       \
+                    list    $(SYNTH_LIST)                              \
+                    sdc     $(SYNTH_SDC)                               \
+                    lef     $(SYNTH_TECH_LEF)                          \
+                    libs    "$(SYNTH_CELL_LIB) $(SYNTH_MACRO_LIBS)"    \
+                    threads $(SYNTH_THREADS)
+
+# $(call SYNTH_MODULE,module): synthesizes one module into its own folder and
+# keeps the log there, showing its end only if the run fails. The notes
+# FLOW-040 and FLOW-046 of the log, the verdict of the layout estimate on the
+# clock and its latest path, join the summary.
+SYNTH_MODULE      = mkdir -p $(SYNTH_DIR)/$(1) &&                      \
+                    { $(SYNTH_RUN) top $(1) out $(SYNTH_DIR)/$(1)      \
+                        > $(SYNTH_DIR)/$(1)/synth.log 2>&1 ||          \
+                      { tail -n 20 $(SYNTH_DIR)/$(1)/synth.log; exit 1; }; } && \
+                    sed -n -e 's/^Note: \[FLOW-040\] /estimate         /p'  \
+                      -e 's/^Note: \[FLOW-046\] the latest path runs /estimate_path    /p' \
+                      $(SYNTH_DIR)/$(1)/synth.log >> $(SYNTH_DIR)/$(1)/summary.txt && \
+                    cat $(SYNTH_DIR)/$(1)/summary.txt
