@@ -3,6 +3,7 @@
 # ============================================================================
 
 include tools/tools.mk
+include tools/synth.mk
 
 BUILD       ?= build
 SEED        ?= 1
@@ -21,7 +22,7 @@ LIST_min     = $(RTL_MIN)
 VERILATOR_LINT = verilator --lint-only -Wall --timescale 1ns/1ps lint/verilator.vlt
 SLANG_LINT     = slang --quiet --timescale 1ns/1ps -Wextra
 
-.PHONY: all ci lint test elab test-python accuracy mutants tool-versions clean
+.PHONY: all ci lint test elab test-python accuracy mutants synth synth-unit tool-versions clean
 
 all: ci
 
@@ -68,6 +69,16 @@ accuracy:
 mutants:
 	SIM_CMD="$(SIM_CMD)" SIM_ELAB_CMD="$(SIM_ELAB_CMD)" $(PYTHON) dv/mutants/run_mutants.py \
 	  --ci --build $(BUILD)/mutants --seed $(SEED) --jobs $(JOBS)
+
+# ----------------------------------------------------------------------------
+# Synthesis, outside the per-landing CI
+# ----------------------------------------------------------------------------
+synth:
+	$(call SYNTH_MODULE,$(TOP))
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit needs UNIT=<module>"; exit 1; }
+	$(call SYNTH_MODULE,$(UNIT))
 
 tool-versions:
 	@$(TOOL_VERSIONS)

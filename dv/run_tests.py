@@ -14,12 +14,14 @@ import os
 import re
 import shlex
 import subprocess
+import threading
+import hashlib
 import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 PASS_RE = re.compile(r"^\s*PASS\b")
-FAIL_RE = re.compile(r"^\s*(FAIL|FATAL)\b|\$fatal|Assertion failed|%Error", re.M)
+FAIL_RE = re.compile(r"^\s*(FAIL|FATAL|ERROR)\b|\$fatal|Assertion failed|ProcAssertFail|%Error", re.M)
 
 
 def parse_list(path):
@@ -74,26 +76,55 @@ def run_sim(test, args, build):
     return judge(rc, out), secs, log
 
 
+BUILD_LOCKS = {}
+BUILD_RESULTS = {}
+BUILD_GUARD = threading.Lock()
+
+
+def build_key(test, args):
+    """Tests that share a file list, top and parameters share one build."""
+    words = [test["filelist"], test["top"]] + test["params"] + (["cov"] if args.coverage else [])
+    return hashlib.sha1(" ".join(words).encode()).hexdigest()[:12]
+
+
 def run_verilator(test, args, build):
     log = os.path.join(build, f"{test['name']}.vl.log")
     open(log, "w").close()
-    mdir = os.path.join(build, "vl", test["name"])
-    os.makedirs(mdir, exist_ok=True)
-    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-           "-Wno-style", "--timescale", "1ns/1ps", "-j", "2", "--top-module", test["top"],
-           "-f", test["filelist"], "-Mdir", mdir, "-o", "sim",
-           "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"] + test["params"]
-    if args.coverage:
-        cmd += ["--coverage-line", "--coverage-user"]
-    rc, out, secs = run(cmd, log, args.timeout)
-    if rc != 0:
+    key = build_key(test, args)
+    mdir = os.path.join(build, "vl", f"{test['top']}_{key}")
+    with BUILD_GUARD:
+        lock = BUILD_LOCKS.setdefault(key, threading.Lock())
+    cov_file = os.path.join(build, "cov", test["name"] + ".dat")
+    if args.coverage and os.path.exists(cov_file):
+        os.remove(cov_file)
+    secs = 0.0
+    with lock:
+        if key not in BUILD_RESULTS:
+            os.makedirs(mdir, exist_ok=True)
+            cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+                   "-Wno-style", "--timescale", "1ns/1ps", "-j", "2", "--top-module", test["top"],
+                   "-f", test["filelist"], "-Mdir", mdir, "-o", "sim",
+                   "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"] + test["params"]
+            if args.coverage:
+                cmd += ["--coverage-line", "--coverage-user"]
+            rc, out, secs = run(cmd, log, args.timeout)
+            BUILD_RESULTS[key] = rc
+        elif BUILD_RESULTS[key] != 0:
+            with open(log, "a") as handle:
+                handle.write("shared Verilator build failed, see the first test of this build\n")
+    if BUILD_RESULTS[key] != 0:
         return False, secs, log
     binary = os.path.join(mdir, "sim")
     cmd = [binary, f"+verilator+seed+{args.seed}"] + test["plusargs"]
     if args.coverage:
-        cmd.append(f"+verilator+coverage+file+{os.path.join(build, 'cov', test['name'] + '.dat')}")
+        cmd.append(f"+verilator+coverage+file+{cov_file}")
     rc, out, more = run(cmd, log, args.timeout)
-    return judge(rc, out), secs + more, log
+    passed = judge(rc, out)
+
+    # A failing run earns no coverage
+    if args.coverage and not passed and os.path.exists(cov_file):
+        os.remove(cov_file)
+    return passed, secs + more, log
 
 
 def main():
@@ -105,9 +136,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", default="")
-    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--coverage", action="store_true",
+                        help="Verilator runs only, each writing cov/<test>.dat")
     args = parser.parse_args()
-    if not args.sim:
+    if not args.sim and not args.coverage:
         sys.exit("run_tests: no simulator command (SIM_CMD); see tools/README.rst")
     os.makedirs(os.path.join(args.build, "cov"), exist_ok=True)
 
@@ -118,6 +150,10 @@ def main():
         for kind in test["runs"]:
             if kind not in ("sim", "vl"):
                 sys.exit(f"run_tests: unknown run kind {kind} in {test['name']}")
+
+            # Coverage comes from the Verilator runs only
+            if args.coverage and kind != "vl":
+                continue
             jobs.append((test, kind))
 
     results = []

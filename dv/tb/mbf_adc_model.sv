@@ -1,0 +1,234 @@
+// ============================================================================
+// mbf_adc_model.sv : ADC array model with echo playback
+// ============================================================================
+
+module mbf_adc_model
+  import mbf_pkg::*;
+  import mbf_tb_pkg::*;
+(
+    input  logic                                 i_clk,
+    output logic                                 o_valid,
+    output logic   [NUM_CHANNELS-1:0][ADC_W-1:0] o_data,
+    output logic   [NUM_CHANNELS-1:0]            o_overrange,
+    output longint                               o_sample_index
+);
+
+  localparam int ADC_MAX = (1 << (ADC_W - 1)) - 1;
+  localparam int ADC_MIN = -(1 << (ADC_W - 1));
+  localparam real PI = 3.14159265358979;
+  localparam real ENVELOPE_SIGMAS = 5.0;
+
+  typedef enum int {
+    BASE_ZERO,
+    BASE_RAMP,
+    BASE_CONSTANT
+  } base_e;
+
+  typedef enum int {
+    ECHO_FILE,
+    ECHO_POINT
+  } echo_e;
+
+  // Point scatterer seen by every lane, delays in samples after the trigger
+  typedef struct {
+    echo_e  kind;
+    longint start;
+    string  file_name;
+    real    delay[NUM_CHANNELS];
+    real    frequency;
+    real    sigma;
+    real    amplitude;
+    int     length;
+  } echo_t;
+
+  // --------------------------------------------------------------------------
+  // Settings
+  // --------------------------------------------------------------------------
+  base_e  base = BASE_ZERO;
+  int     constant_value      [NUM_CHANNELS];
+  int     gap_percent = 0;
+  longint gap_index = -1;
+  int     gap_cycles = 0;
+  bit     running = 1'b1;
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+  echo_t  echoes              [           $];
+  echo_t  active;
+  bit     active_valid = 1'b0;
+  int     file_handle = 0;
+  longint next_index = 0;
+  int     gap_left = 0;
+  longint samples_played = 0;
+  longint file_samples = 0;
+
+  initial begin
+    o_valid = 1'b0;
+    o_data = '0;
+    o_overrange = '0;
+    o_sample_index = -1;
+    foreach (constant_value[lane]) constant_value[lane] = 0;
+  end
+
+  // --------------------------------------------------------------------------
+  // Scheduling
+  // --------------------------------------------------------------------------
+  function automatic void play_file(string file_name, longint start);
+    echo_t echo;
+    echo.kind = ECHO_FILE;
+    echo.start = start;
+    echo.file_name = file_name;
+    echo.length = 0;
+    echoes.push_back(echo);
+  endfunction
+
+  // Point echo from lane positions and a scatterer, all in metres
+  function automatic void play_point(longint start, real lane_x[NUM_CHANNELS],
+                                     real lane_z[NUM_CHANNELS], real target_x, real target_z,
+                                     real origin_x, real origin_z, real sound_speed, real frequency,
+                                     real amplitude, real bandwidth = 0.6);
+    echo_t echo;
+    real   per_metre = SAMPLE_RATE_HZ / sound_speed;
+    real   transmit = $sqrt((target_x - origin_x) ** 2 + (target_z - origin_z) ** 2);
+    real   sigma_f = bandwidth * frequency / (2.0 * $sqrt(2.0 * $ln(2.0)));
+    real   longest = 0.0;
+    echo.kind = ECHO_POINT;
+    echo.start = start;
+    echo.frequency = frequency / SAMPLE_RATE_HZ;
+    echo.sigma = SAMPLE_RATE_HZ / (2.0 * PI * sigma_f);
+    echo.amplitude = amplitude;
+    for (int lane = 0; lane < NUM_CHANNELS; lane++) begin
+      real receive = $sqrt((target_x - lane_x[lane]) ** 2 + (target_z - lane_z[lane]) ** 2);
+      echo.delay[lane] = (transmit + receive) * per_metre;
+      if (echo.delay[lane] > longest) longest = echo.delay[lane];
+    end
+    echo.length = int'(longest + ENVELOPE_SIGMAS * echo.sigma) + 1;
+    echoes.push_back(echo);
+  endfunction
+
+  function automatic real echo_delay(int lane);
+    return active.delay[lane];
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Sample generation
+  // --------------------------------------------------------------------------
+  function automatic int base_value(int lane, longint index);
+    case (base)
+      BASE_RAMP: return int'((index + longint'(lane) * 97) % (1 << ADC_W)) + ADC_MIN;
+      BASE_CONSTANT: return constant_value[lane];
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic void clip(input real value, output int sample, output bit overrange);
+    int rounded = $rtoi(value + ((value >= 0.0) ? 0.5 : -0.5));
+    overrange = 1'b0;
+    sample = rounded;
+    if (rounded > ADC_MAX) begin
+      sample = ADC_MAX;
+      overrange = 1'b1;
+    end else if (rounded < ADC_MIN) begin
+      sample = ADC_MIN;
+      overrange = 1'b1;
+    end
+  endfunction
+
+  task automatic start_echo(longint index);
+    if (file_handle != 0) begin
+      $fclose(file_handle);
+      file_handle = 0;
+    end
+    active = echoes.pop_front();
+    active_valid = 1'b1;
+    if (active.kind == ECHO_FILE) begin
+      file_handle = $fopen(active.file_name, "r");
+      if (file_handle == 0) $fatal(1, "ADC: cannot open echo file %s", active.file_name);
+      file_samples = 0;
+    end
+  endtask
+
+  task automatic next_sample(input longint index, output logic [NUM_CHANNELS-1:0][ADC_W-1:0] data,
+                             output logic [NUM_CHANNELS-1:0] overrange);
+    int     sample;
+    bit     over;
+    longint offset;
+
+    while (echoes.size() > 0 && echoes[0].start <= index) start_echo(index);
+
+    for (int lane = 0; lane < NUM_CHANNELS; lane++) begin
+      data[lane] = ADC_W'(base_value(lane, index));
+      overrange[lane] = 1'b0;
+    end
+    if (!active_valid) return;
+
+    offset = index - active.start;
+    if (active.kind == ECHO_FILE) begin
+      for (int lane = 0; lane < NUM_CHANNELS; lane++) begin
+        logic [15:0] word;
+        if ($fscanf(file_handle, "%h", word) != 1) begin
+          if (lane != 0) $fatal(1, "ADC: echo file %s ends inside a sample", active.file_name);
+          $fclose(file_handle);
+          file_handle  = 0;
+          active_valid = 1'b0;
+          return;
+        end
+        data[lane] = word[ADC_W-1:0];
+        overrange[lane] = word[ADC_W];
+      end
+      file_samples++;
+    end else begin
+      if (offset >= active.length) begin
+        active_valid = 1'b0;
+        return;
+      end
+      for (int lane = 0; lane < NUM_CHANNELS; lane++) begin
+        real tau = real'(offset) - active.delay[lane];
+        if (tau > -ENVELOPE_SIGMAS * active.sigma && tau < ENVELOPE_SIGMAS * active.sigma) begin
+          real value = active.amplitude * $exp(
+              -0.5 * (tau / active.sigma) ** 2
+          ) * $cos(
+              2.0 * PI * active.frequency * tau
+          );
+          clip(value + real'(base_value(lane, index)), sample, over);
+          data[lane] = ADC_W'(sample);
+          overrange[lane] = over;
+        end
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Sample stream
+  // --------------------------------------------------------------------------
+  always @(posedge i_clk) begin
+    bit present;
+    present = running;
+    if (present && gap_index >= 0 && next_index == gap_index) begin
+      gap_left  = gap_cycles;
+      gap_index = -1;
+    end
+    if (gap_left > 0) begin
+      gap_left--;
+      present = 1'b0;
+    end else if (present && gap_percent > 0 && $urandom_range(99) < gap_percent) begin
+      present = 1'b0;
+    end
+
+    if (present) begin
+      logic [NUM_CHANNELS-1:0][ADC_W-1:0] data;
+      logic [NUM_CHANNELS-1:0]            overrange;
+      next_sample(next_index, data, overrange);
+      o_valid        <= 1'b1;
+      o_data         <= data;
+      o_overrange    <= overrange;
+      o_sample_index <= next_index;
+      next_index++;
+      samples_played++;
+    end else begin
+      o_valid <= 1'b0;
+    end
+  end
+
+endmodule

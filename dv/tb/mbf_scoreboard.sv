@@ -1,0 +1,349 @@
+// ============================================================================
+// mbf_scoreboard.sv : frame ring and descriptor checker
+// ============================================================================
+
+module mbf_scoreboard
+  import mbf_pkg::*;
+  import mbf_tb_pkg::*;
+();
+
+  // One final descriptor with the slot contents written under it
+  typedef struct {
+    descriptor_t     desc;
+    descriptor_t     opening;
+    int unsigned     slot;
+    longint unsigned cycle;
+    int unsigned     beats;
+    bit              had_in_progress;
+    logic [31:0]     words[$];
+  } line_record_t;
+
+  // --------------------------------------------------------------------------
+  // Settings
+  // --------------------------------------------------------------------------
+  axi_image_c                      image;
+  logic           [AXI_ADDR_W-1:0] ring_base = '0;
+  int unsigned                     slot_stride = 0;
+  int unsigned                     slot_count = 1;
+  logic           [AXI_ADDR_W-1:0] desc_base = '0;
+  expected_line_t                  expected           [$];
+  longint                          trigger_samples    [$];
+  string                           expect_file = "";
+  bit                              report = 1'b1;
+
+  // --------------------------------------------------------------------------
+  // Results
+  // --------------------------------------------------------------------------
+  line_record_t                    lines              [$];
+  int                              failures = 0;
+  string                           first_failure = "";
+  int                              replayed = 0;
+
+  function automatic void fail(string text);
+    failures++;
+    if (first_failure == "") first_failure = text;
+    if (report) tb_error($sformatf("SCOREBOARD: %s", text));
+  endfunction
+
+  function automatic void configure(logic [AXI_ADDR_W-1:0] ring, int unsigned stride,
+                                    int unsigned count, logic [AXI_ADDR_W-1:0] descs);
+    ring_base   = ring;
+    slot_stride = stride;
+    slot_count  = count;
+    desc_base   = descs;
+  endfunction
+
+  function automatic void reset_results();
+    lines.delete();
+    expected.delete();
+    trigger_samples.delete();
+    failures = 0;
+    first_failure = "";
+    replayed = 0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Log replay
+  // --------------------------------------------------------------------------
+  // Walks the write log in the order the slave accepted the beats, keeping a
+  // shadow of the descriptor ring as it stood at every write.
+  function automatic void replay(int first_write = 0);
+    descriptor_t shown[int unsigned];
+    descriptor_t opened[int unsigned];
+    bit open_line[int unsigned];
+    int unsigned beats[int unsigned];
+    logic [31:0] words[int unsigned][int unsigned];
+    longint desc_end = longint'(desc_base) + longint'(slot_count) * DESC_BYTES;
+    longint ring_end = longint'(ring_base) + longint'(slot_count) * slot_stride;
+
+    lines.delete();
+    for (int i = first_write; i < image.writes.size(); i++) begin
+      axi_write_t write = image.writes[i];
+      longint     addr = longint'(write.addr);
+      replayed++;
+      if (write.error) continue;
+
+      if (addr >= longint'(desc_base) && addr < desc_end) begin
+        descriptor_t desc;
+        int unsigned slot = int'((addr - longint'(desc_base)) / DESC_BYTES);
+        if (write.strb != '1)
+          fail($sformatf("descriptor write at 0x%08h with strobe %h", write.addr, write.strb));
+        desc = decode_descriptor(write.data);
+        if (desc.state == DESC_IN_PROGRESS) begin
+          if (open_line.exists(slot) && open_line[slot]) begin
+            fail($sformatf("slot %0d restarted before its final descriptor", slot));
+          end
+          open_line[slot] = 1'b1;
+          opened[slot] = desc;
+          beats[slot] = 0;
+          words[slot].delete();
+        end else if (desc.state == DESC_COMPLETE || desc.state == DESC_DROPPED) begin
+          line_record_t record;
+          record.desc = desc;
+          record.slot = slot;
+          record.cycle = write.cycle;
+          record.had_in_progress = open_line.exists(slot) && open_line[slot];
+          record.beats = (record.had_in_progress && beats.exists(slot)) ? beats[slot] : 0;
+          if (record.had_in_progress) begin
+            int unsigned limit;
+            record.opening = opened[slot];
+            limit = record.desc.sample_count * NUM_BEAMS;
+            for (int unsigned w = 0; w < limit && words[slot].exists(w); w++) begin
+              record.words.push_back(words[slot][w]);
+            end
+          end
+          lines.push_back(record);
+          open_line[slot] = 1'b0;
+        end else begin
+          fail($sformatf("descriptor with state %0d at 0x%08h", desc.state, write.addr));
+        end
+        shown[slot] = desc;
+      end else if (addr >= longint'(ring_base) && addr < ring_end && slot_stride > 0) begin
+        int unsigned slot = int'((addr - longint'(ring_base)) / slot_stride);
+        int unsigned offset = int'((addr - longint'(ring_base)) % slot_stride);
+        if (shown.exists(slot) && shown[slot].state == DESC_COMPLETE) begin
+          fail($sformatf(
+               "slot %0d written at cycle %0d while its descriptor shows seq %0d complete",
+               slot,
+               write.cycle,
+               shown[slot].seq
+               ));
+        end
+        if (!(open_line.exists(slot) && open_line[slot])) begin
+          fail($sformatf(
+               "slot %0d written at cycle %0d without an in-progress descriptor", slot, write.cycle
+               ));
+        end else begin
+          beats[slot]++;
+          for (int k = 0; k < AXI_STRB_W / 4; k++) begin
+            words[slot][(offset/4)+k] = write.data[32*k+:32];
+          end
+        end
+      end else begin
+        fail($sformatf("write outside the rings at 0x%08h, cycle %0d", write.addr, write.cycle));
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Invariants and expected outcomes
+  // --------------------------------------------------------------------------
+  function automatic void check_lines(int first_line = 0);
+    for (int n = first_line; n < lines.size(); n++) begin
+      line_record_t record = lines[n];
+      int unsigned  expected_slot = (n - first_line) % slot_count;
+
+      if (n > first_line && record.desc.seq != desc_seq_t'(lines[n-1].desc.seq + 1)) begin
+        fail($sformatf("line %0d: sequence %0d follows %0d", n, record.desc.seq, lines[n-1].desc.seq
+             ));
+      end
+      if (record.slot != expected_slot) begin
+        fail($sformatf(
+             "line %0d: descriptor in slot %0d, expected %0d", n, record.slot, expected_slot));
+      end
+      if (record.desc.state == DESC_COMPLETE && !record.had_in_progress) begin
+        fail($sformatf("line %0d: complete without an in-progress descriptor", n));
+      end
+      if (record.desc.state == DESC_DROPPED && record.desc.cause == DROP_NONE) begin
+        fail($sformatf("line %0d: dropped with no cause", n));
+      end
+      if (record.desc.state == DESC_COMPLETE && record.desc.cause != DROP_NONE) begin
+        fail($sformatf("line %0d: complete with cause %s", n, record.desc.cause.name()));
+      end
+      if (record.desc.reserved != '0) fail($sformatf("line %0d: reserved bits set", n));
+      if (n == first_line && record.desc.seq != 0) begin
+        fail($sformatf("first descriptor has sequence %0d", record.desc.seq));
+      end
+      if (record.had_in_progress && (record.opening.seq != record.desc.seq ||
+                                     record.opening.index != record.desc.index ||
+                                     record.opening.timestamp != record.desc.timestamp)) begin
+        fail($sformatf(
+             "line %0d: in-progress %s differs from final %s",
+             n,
+             descriptor_text(
+                 record.opening
+             ),
+             descriptor_text(
+                 record.desc
+             )
+             ));
+      end
+      if (!record.had_in_progress && record.beats != 0) begin
+        fail($sformatf("line %0d: data without an in-progress descriptor", n));
+      end
+
+      if (n - first_line < expected.size()) begin
+        expected_line_t want = expected[n-first_line];
+        if (want.check_outcome) begin
+          if (want.complete && record.desc.state != DESC_COMPLETE) begin
+            fail($sformatf("line %0d: expected complete, got %s", n, descriptor_text(record.desc)));
+          end
+          if (!want.complete && (record.desc.state != DESC_DROPPED ||
+                                 record.desc.cause != want.cause)) begin
+            fail($sformatf(
+                 "line %0d: expected drop %s, got %s",
+                 n,
+                 want.cause.name(),
+                 descriptor_text(
+                     record.desc
+                 )
+                 ));
+          end
+        end
+        if (want.check_index && record.desc.index != want.index) begin
+          fail($sformatf("line %0d: table index %0d, expected %0d", n, record.desc.index, want.index
+               ));
+        end
+        if (record.desc.state == DESC_COMPLETE) begin
+          int beats = line_beats(want.mode, want.beams, want.samples);
+          if (record.desc.out_mode != want.mode ||
+              (want.mode == OUT_BEAM && record.desc.beams != want.beams)) begin
+            fail($sformatf(
+                 "line %0d: mode %0d with %0d beams, expected %0d with %0d",
+                 n,
+                 record.desc.out_mode,
+                 record.desc.beams,
+                 want.mode,
+                 want.beams
+                 ));
+          end
+          if (record.desc.sample_count != want.samples) begin
+            fail($sformatf(
+                 "line %0d: sample count %0d, expected %0d",
+                 n,
+                 record.desc.sample_count,
+                 want.samples
+                 ));
+          end
+          if (record.beats != beats) begin
+            fail($sformatf("line %0d: %0d data beats, expected %0d", n, record.beats, beats));
+          end
+        end
+      end else begin
+        fail($sformatf("line %0d: descriptor with no trigger (%s)", n, descriptor_text(record.desc)
+             ));
+      end
+
+      // Timestamps keep the spacing of the triggers
+      if (n > first_line && n - first_line < trigger_samples.size()) begin
+        longint want_gap = trigger_samples[n-first_line] - trigger_samples[n-first_line-1];
+        longint got_gap = longint'(record.desc.timestamp) - longint'(lines[n-1].desc.timestamp);
+        if (want_gap != got_gap) begin
+          fail($sformatf(
+               "line %0d: timestamp step %0d, triggers %0d samples apart", n, got_gap, want_gap));
+        end
+      end
+    end
+
+    if (lines.size() - first_line != expected.size()) begin
+      fail($sformatf(
+           "%0d descriptors for %0d expected lines", lines.size() - first_line, expected.size()));
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Bit-true comparison
+  // --------------------------------------------------------------------------
+  // Each line of the file starts with "L n state cause samples words", then
+  // one row of words (hex) per output sample.
+  function automatic void check_expect_file(string name, int first_line = 0);
+    int handle = $fopen(name, "r");
+    int line_number, state, cause, samples, words;
+    int compared = 0;
+    if (handle == 0) begin
+      fail($sformatf("cannot open expected file %s", name));
+      return;
+    end
+    while ($fscanf(
+        handle, " L %d %d %d %d %d", line_number, state, cause, samples, words
+    ) == 5) begin
+      int n = first_line + line_number;
+      if (n >= lines.size()) begin
+        fail($sformatf("expected line %0d has no descriptor", line_number));
+        break;
+      end
+      if (int'(lines[n].desc.state) != state || int'(lines[n].desc.cause) != cause) begin
+        fail($sformatf(
+             "line %0d: state %0d cause %0d, model says %0d %0d",
+             line_number,
+             lines[n].desc.state,
+             lines[n].desc.cause,
+             state,
+             cause
+             ));
+      end
+      for (int s = 0; s < samples; s++) begin
+        for (int w = 0; w < words; w++) begin
+          logic [31:0] value;
+          int          position = s * words + w;
+          void'($fscanf(handle, "%h", value));
+          if (state == DESC_COMPLETE && (position >= lines[n].words.size() ||
+                                         lines[n].words[position] !== value)) begin
+            fail($sformatf(
+                 "line %0d sample %0d word %0d: 0x%08h, model 0x%08h",
+                 line_number,
+                 s,
+                 w,
+                 (position < lines[n].words.size()) ? lines[n].words[position] : 'x,
+                 value
+                 ));
+            s = samples;
+            break;
+          end
+        end
+      end
+      compared++;
+    end
+    $fclose(handle);
+    if (compared == 0) fail($sformatf("expected file %s holds no line", name));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Whole check
+  // --------------------------------------------------------------------------
+  function automatic int check_all(int first_write = 0);
+    replay(first_write);
+    check_lines();
+    if (expect_file != "") check_expect_file(expect_file);
+    return failures;
+  endfunction
+
+  // Signed I and Q of one beam and sample of a line
+  function automatic void sample_iq(int n, int beams, int sample, int beam, output int i_value,
+                                    output int q_value);
+    int position = sample * beams + beam;
+    if (position >= lines[n].words.size()) begin
+      i_value = 0;
+      q_value = 0;
+      return;
+    end
+    i_value = int'($signed(lines[n].words[position][15:0]));
+    q_value = int'($signed(lines[n].words[position][31:16]));
+  endfunction
+
+  initial begin
+    if ($value$plusargs("EXPECT=%s", expect_file))
+      $display("SCOREBOARD: expected lines from %s", expect_file);
+  end
+
+endmodule

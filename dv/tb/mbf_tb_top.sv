@@ -1,0 +1,616 @@
+// ============================================================================
+// mbf_tb_top.sv : top-level testbench of the beamformer
+// ============================================================================
+
+
+module mbf_tb_top
+  import mbf_pkg::*;
+  import mbf_tb_pkg::*;
+#(
+    parameter bit HAS_COMPOUND = 1'b1,
+    parameter bit HAS_TAP      = 1'b1,
+    parameter bit HAS_WAVE_TX  = 1'b1
+);
+
+  // --------------------------------------------------------------------------
+  // Clock and reset
+  // --------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #(CLK_PERIOD_NS / 2.0) clk = ~clk;
+
+  always @(posedge clk) cycle++;
+
+  // --------------------------------------------------------------------------
+  // Interconnect
+  // --------------------------------------------------------------------------
+  logic                                 adc_valid;
+  logic   [NUM_CHANNELS-1:0][ADC_W-1:0] adc_data;
+  logic   [NUM_CHANNELS-1:0]            adc_overrange;
+  longint                               adc_index;
+  logic                                 tx_trigger;
+  logic   [   TX_DESC_W-1:0]            tx_desc;
+
+  logic                                 psel;
+  logic                                 penable;
+  logic                                 pwrite;
+  logic   [  APB_ADDR_W-1:0]            paddr;
+  logic   [  APB_DATA_W-1:0]            pwdata;
+  logic   [             3:0]            pstrb;
+  logic   [             2:0]            pprot;
+  logic   [  APB_DATA_W-1:0]            prdata;
+  logic                                 pready;
+  logic                                 pslverr;
+
+  logic   [    AXI_ID_W-1:0]            awid;
+  logic   [  AXI_ADDR_W-1:0]            awaddr;
+  logic   [             7:0]            awlen;
+  logic   [             2:0]            awsize;
+  logic   [             1:0]            awburst;
+  logic                                 awlock;
+  logic   [             3:0]            awcache;
+  logic   [             2:0]            awprot;
+  logic   [             3:0]            awqos;
+  logic                                 awvalid;
+  logic                                 awready;
+  logic   [  AXI_DATA_W-1:0]            wdata;
+  logic   [  AXI_STRB_W-1:0]            wstrb;
+  logic                                 wlast;
+  logic                                 wvalid;
+  logic                                 wready;
+  logic   [    AXI_ID_W-1:0]            bid;
+  logic   [             1:0]            bresp;
+  logic                                 bvalid;
+  logic                                 bready;
+  logic                                 irq;
+
+  // --------------------------------------------------------------------------
+  // Design under test
+  // --------------------------------------------------------------------------
+  mbf_top #(
+      .HAS_COMPOUND(HAS_COMPOUND),
+      .HAS_TAP     (HAS_TAP),
+      .HAS_WAVE_TX (HAS_WAVE_TX)
+  ) u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_adc_valid    (adc_valid),
+      .i_adc_data     (adc_data),
+      .i_adc_overrange(adc_overrange),
+      .i_tx_trigger   (tx_trigger),
+      .i_tx_desc      (tx_desc),
+      .i_psel         (psel),
+      .i_penable      (penable),
+      .i_pwrite       (pwrite),
+      .i_paddr        (paddr),
+      .i_pwdata       (pwdata),
+      .i_pstrb        (pstrb),
+      .i_pprot        (pprot),
+      .o_prdata       (prdata),
+      .o_pready       (pready),
+      .o_pslverr      (pslverr),
+      .o_awid         (awid),
+      .o_awaddr       (awaddr),
+      .o_awlen        (awlen),
+      .o_awsize       (awsize),
+      .o_awburst      (awburst),
+      .o_awlock       (awlock),
+      .o_awcache      (awcache),
+      .o_awprot       (awprot),
+      .o_awqos        (awqos),
+      .o_awvalid      (awvalid),
+      .i_awready      (awready),
+      .o_wdata        (wdata),
+      .o_wstrb        (wstrb),
+      .o_wlast        (wlast),
+      .o_wvalid       (wvalid),
+      .i_wready       (wready),
+      .i_bid          (bid),
+      .i_bresp        (bresp),
+      .i_bvalid       (bvalid),
+      .o_bready       (bready),
+      .o_irq          (irq)
+  );
+
+  // --------------------------------------------------------------------------
+  // Bus-functional models
+  // --------------------------------------------------------------------------
+  mbf_apb_master u_apb (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .o_psel   (psel),
+      .o_penable(penable),
+      .o_pwrite (pwrite),
+      .o_paddr  (paddr),
+      .o_pwdata (pwdata),
+      .o_pstrb  (pstrb),
+      .o_pprot  (pprot),
+      .i_prdata (prdata),
+      .i_pready (pready),
+      .i_pslverr(pslverr)
+  );
+
+  mbf_axi_slave_mem u_axi (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_awid   (awid),
+      .i_awaddr (awaddr),
+      .i_awlen  (awlen),
+      .i_awsize (awsize),
+      .i_awburst(awburst),
+      .i_awlock (awlock),
+      .i_awcache(awcache),
+      .i_awprot (awprot),
+      .i_awqos  (awqos),
+      .i_awvalid(awvalid),
+      .o_awready(awready),
+      .i_wdata  (wdata),
+      .i_wstrb  (wstrb),
+      .i_wlast  (wlast),
+      .i_wvalid (wvalid),
+      .o_wready (wready),
+      .o_bid    (bid),
+      .o_bresp  (bresp),
+      .o_bvalid (bvalid),
+      .i_bready (bready)
+  );
+
+  mbf_adc_model u_adc (
+      .i_clk         (clk),
+      .o_valid       (adc_valid),
+      .o_data        (adc_data),
+      .o_overrange   (adc_overrange),
+      .o_sample_index(adc_index)
+  );
+
+  mbf_tx_model u_tx (
+      .i_clk      (clk),
+      .i_adc_valid(adc_valid),
+      .i_adc_index(adc_index),
+      .o_trigger  (tx_trigger),
+      .o_desc     (tx_desc)
+  );
+
+  mbf_scoreboard u_scoreboard ();
+
+  // --------------------------------------------------------------------------
+  // Watchdog
+  // --------------------------------------------------------------------------
+  // Progress is any APB transfer, AXI beat, response or trigger. Long
+  // acquisitions without bus traffic stay well inside the default limit.
+  string           test_name = "";
+  longint unsigned watchdog_limit = 200000;
+  longint unsigned last_progress = 0;
+  int unsigned     seen_apb = 0;
+  int unsigned     seen_beats = 0;
+  int unsigned     seen_triggers = 0;
+
+  always @(posedge clk) begin
+    if (u_apb.transfer_count != seen_apb || u_axi.beat_count != seen_beats ||
+        u_tx.fired.size() != seen_triggers || (bvalid && bready)) begin
+      seen_apb = u_apb.transfer_count;
+      seen_beats = u_axi.beat_count;
+      seen_triggers = u_tx.fired.size();
+      last_progress = cycle;
+    end
+    if (cycle - last_progress > watchdog_limit) begin
+      report_fail($sformatf("watchdog: no progress for %0d cycles", watchdog_limit));
+      $fatal(1, "watchdog expired at cycle %0d", cycle);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Scene and ring settings
+  // --------------------------------------------------------------------------
+  real                          sound_speed = 1540.0;
+  real                          frequency = 7.5e6;
+  real                          pitch = 0.3e-3;
+  int                           aperture_start = 64;
+  logic        [AXI_ADDR_W-1:0] ring_base = 32'h1000_0000;
+  int unsigned                  slot_stride = 32'h8000;
+  int unsigned                  slot_count = 16;
+  logic        [AXI_ADDR_W-1:0] desc_base = 32'h0800_0000;
+  int                           shadow_bank = 1 - RESET_ACTIVE_BANK;
+
+  walk_model_c                  walk = new();
+  line_entry_t                  entries                             [LINE_ENTRIES];
+  int                           log_start = 0;
+  int                           log_scanned = 0;
+  int                           finals_seen = 0;
+
+  // Element position of a probe element, centred linear array
+  function automatic real element_x(int element);
+    return (real'(element) - real'(NUM_ELEMENTS - 1) / 2.0) * pitch;
+  endfunction
+
+  // Element on each lane, with the identity lane map
+  function automatic int lane_element(int lane);
+    return aperture_start + ((lane - aperture_start) % NUM_CHANNELS + NUM_CHANNELS) % NUM_CHANNELS;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+  task automatic apply_reset(int cycles = 8);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Register and table programming
+  // --------------------------------------------------------------------------
+  task automatic write_reg(logic [APB_ADDR_W-1:0] addr, logic [31:0] data);
+    u_apb.apb_write(addr, data, 1'b0);
+  endtask
+
+  task automatic read_reg(logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
+    u_apb.apb_read(addr, data, 1'b0);
+  endtask
+
+  task automatic set_enable(bit enable);
+    write_reg(REG_CTRL, 32'(enable) << CTRL_ENABLE_BIT);
+  endtask
+
+  task automatic program_static();
+    for (int word = 0; word < NUM_CHANNELS / LANE_MAP_PER_WORD; word++) begin
+      logic [31:0] value = '0;
+      for (int k = 0; k < LANE_MAP_PER_WORD; k++) begin
+        value[k*LANE_MAP_FIELD_W+:LANE_MAP_FIELD_W] =
+            LANE_MAP_FIELD_W'(word * LANE_MAP_PER_WORD + k);
+      end
+      write_reg(REG_LANE_MAP + APB_ADDR_W'(4 * word), value);
+    end
+    write_reg(REG_DEAD_MASK_LO, '0);
+    write_reg(REG_DEAD_MASK_HI, '0);
+    write_reg(REG_RING_BASE, ring_base);
+    write_reg(REG_SLOT_STRIDE, slot_stride);
+    write_reg(REG_SLOT_COUNT, slot_count);
+    write_reg(REG_DESC_BASE, desc_base);
+    u_scoreboard.configure(ring_base, slot_stride, slot_count, desc_base);
+  endtask
+
+  task automatic program_geometry(int bank);
+    logic [APB_ADDR_W-1:0] base = GEOM_TABLE_BASE + APB_ADDR_W'(bank) * GEOM_TABLE_BANK_STRIDE;
+    write_reg(base, geometry_scale(sound_speed));
+    for (int element = 0; element < NUM_ELEMENTS; element++) begin
+      logic [APB_ADDR_W-1:0] addr = geom_element_addr(bank, element);
+      write_reg(addr, 32'(signed'(metres_to_coord(element_x(element)))));
+      write_reg(addr + 4, 32'(signed'(metres_to_coord(0.0))));
+      write_reg(addr + 8, {real_to_normal(1.0), real_to_normal(0.0)});
+      write_reg(addr + 12, 32'h0);
+    end
+  endtask
+
+  task automatic program_apodization(int bank);
+    logic [APB_ADDR_W-1:0] base = APOD_TABLE_BASE + APB_ADDR_W'(bank) * APOD_TABLE_BANK_STRIDE;
+    for (int entry = 0; entry < APOD_ENTRIES; entry++) begin
+      write_reg(base + APB_ADDR_W'(4 * entry), APOD_FULL_SCALE);
+    end
+  endtask
+
+  // Short low-pass FIR, flat gain and a fixed demodulation frequency
+  task automatic program_filter(int bank);
+    logic [APB_ADDR_W-1:0] base = FILT_TABLE_BASE + APB_ADDR_W'(bank) * FILT_TABLE_BANK_STRIDE;
+    for (int tap = 0; tap < FIR_TAPS; tap++) begin
+      fir_coef_t coefficient = (tap < 8) ? fir_coef_t'(1 << (FIR_COEF_W - 5)) : '0;
+      write_reg(base + APB_ADDR_W'(FILT_FIR_OFFSET + 4 * tap), 32'(signed'(coefficient)));
+    end
+    for (int entry = 0; entry < GAIN_ENTRIES; entry++) begin
+      write_reg(base + APB_ADDR_W'(FILT_GAIN_OFFSET + 4 * entry), GAIN_UNITY);
+    end
+    write_reg(base + APB_ADDR_W'(FILT_GAIN_SHIFT_OFFSET), 32'h0);
+    for (int profile = 0; profile < NCO_PROFILES; profile++) begin
+      for (int segment = 0; segment < NCO_SEGMENTS; segment++) begin
+        logic [APB_ADDR_W-1:0] addr = base + APB_ADDR_W'(FILT_NCO_OFFSET +
+            profile * FILT_NCO_PROFILE_STRIDE + segment * FILT_NCO_SEGMENT_STRIDE);
+        write_reg(addr, 32'h0);
+        write_reg(addr + 4, 32'(nco_freq_word(frequency)));
+        write_reg(addr + 8, 32'h0);
+      end
+    end
+  endtask
+
+  task automatic program_line(int bank, int index, line_entry_t entry);
+    line_words_t words = encode_line_entry(entry);
+    for (int word = 0; word < LINE_WORDS64; word++) begin
+      write_reg(line_word_addr(bank, index, 2 * word), words[word][31:0]);
+      write_reg(line_word_addr(bank, index, 2 * word + 1), words[word][63:32]);
+    end
+    entries[index] = entry;
+  endtask
+
+  task automatic request_swap(bit at_frame = 1'b0);
+    logic [31:0] value = '0;
+    for (int t = 0; t < NUM_TABLES; t++) begin
+      value[(at_frame?SWAP_AT_FRAME_LSB : SWAP_AT_LINE_LSB)+t] = 1'b1;
+    end
+    write_reg(REG_SWAP, value);
+  endtask
+
+  // Tables go to the shadow bank and become active at the first line
+  task automatic program_tables(line_entry_t lines[$], int frame_length);
+    u_apb.quiet = 1'b1;
+    program_geometry(shadow_bank);
+    program_apodization(shadow_bank);
+    program_filter(shadow_bank);
+    foreach (lines[index]) begin
+      program_line(shadow_bank, index, lines[index]);
+      walk.set_entry(index, lines[index].valid, lines[index].tx_desc, config_error(lines[index]));
+    end
+    request_swap();
+    write_reg(REG_FRAME_LENGTH, frame_length);
+    write_reg(REG_WALK_POS, 0);
+    walk.frame_length = frame_length;
+    walk.position = 0;
+    u_apb.quiet = 1'b0;
+  endtask
+
+  function automatic bit config_error(line_entry_t entry);
+    int decim = int'(entry.decim_minus_one) + 1;
+    bit beam_line = (entry.out_mode == OUT_BEAM);
+    if (entry.tx_model == TX_RESERVED || entry.length == 0) return 1'b1;
+    if (!HAS_TAP && entry.out_mode == OUT_TAP) return 1'b1;
+    if (!HAS_WAVE_TX && entry.tx_model != TX_FOCUSED) return 1'b1;
+    if (!HAS_COMPOUND && entry.comp_members_minus_one != 0) return 1'b1;
+    if (!beam_line) return 1'b0;
+    if (entry.decim_minus_one == 0 && entry.beams_minus_one > 1) return 1'b1;
+    if (entry.comp_members_minus_one != 0 && int'(entry.length) > 4096 * decim) return 1'b1;
+    if (entry.depth_step < DEPTH_STEP_HALF) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Line entries
+  // --------------------------------------------------------------------------
+  // Focused line straight down from beam origins spread across the centre
+  function automatic line_entry_t focused_entry(tx_desc_t desc, int beams, int length, int decim,
+                                                int start_sample, real spacing = 0.0);
+    line_entry_t entry = '0;
+    entry.valid = 1'b1;
+    entry.tx_desc = desc;
+    entry.tx_model = TX_FOCUSED;
+    entry.beams_minus_one = BEAM_W'(beams - 1);
+    entry.aperture_start = ELEMENT_W'(aperture_start);
+    entry.start_sample = depth_index_t'(start_sample);
+    entry.length = line_len_t'(length);
+    entry.depth_step = DEPTH_STEP_HALF;
+    entry.decim_minus_one = DECIM_W'(decim - 1);
+    entry.f_number = FNUM_W'(1 << FNUM_FRAC);
+    entry.accept_cos = '0;
+    entry.out_mode = OUT_BEAM;
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      real offset = (real'(b) - real'(beams - 1) / 2.0) * spacing;
+      entry.beam[b].origin.x = metres_to_coord(offset);
+      entry.beam[b].origin.z = '0;
+      entry.beam[b].direction.sin_v = real_to_dir(0.0);
+      entry.beam[b].direction.cos_v = real_to_dir(1.0);
+      entry.beam[b].nco_profile = '0;
+    end
+    return entry;
+  endfunction
+
+  function automatic int entry_samples(line_entry_t entry);
+    return (int'(entry.length) + int'(entry.decim_minus_one)) / (int'(entry.decim_minus_one) + 1);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Firings
+  // --------------------------------------------------------------------------
+  // Schedules a trigger and, with it, the expected descriptor from the walk
+  task automatic fire(longint sample, tx_desc_t desc);
+    walk_result_t   result = walk.trigger(desc);
+    expected_line_t want;
+    want.check_outcome = 1'b1;
+    want.complete = result.accepted;
+    want.cause = result.cause;
+    want.check_index = 1'b1;
+    want.index = result.index;
+    want.mode = entries[result.index].out_mode;
+    want.beams = int'(entries[result.index].beams_minus_one) + 1;
+    want.samples = entry_samples(entries[result.index]);
+    want.trigger_sample = sample;
+    u_scoreboard.expected.push_back(want);
+    u_scoreboard.trigger_samples.push_back(sample);
+    u_tx.fire_at(sample, desc);
+  endtask
+
+  // Point echo on the beam axis at the given depth, starting at the trigger
+  task automatic echo_point(longint sample, real target_x, real depth, real amplitude = 2000.0);
+    real lane_x[NUM_CHANNELS];
+    real lane_z[NUM_CHANNELS];
+    for (int lane = 0; lane < NUM_CHANNELS; lane++) begin
+      lane_x[lane] = element_x(lane_element(lane));
+      lane_z[lane] = 0.0;
+    end
+    u_adc.play_point(sample, lane_x, lane_z, target_x, depth, 0.0, 0.0, sound_speed, frequency,
+                     amplitude);
+  endtask
+
+  // Output sample index (after decimation) at which a depth appears
+  function automatic real depth_to_output(real depth, int start_sample, int decim);
+    real round_trip = 2.0 * depth / sample_distance_m(sound_speed);
+    return (round_trip - real'(start_sample)) / real'(decim);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Waiting and checking
+  // --------------------------------------------------------------------------
+  function automatic int count_finals();
+    longint desc_end = longint'(desc_base) + longint'(slot_count) * DESC_BYTES;
+    for (; log_scanned < u_axi.image.writes.size(); log_scanned++) begin
+      axi_write_t write = u_axi.image.writes[log_scanned];
+      if (log_scanned < log_start || write.error) continue;
+      if (longint'(write.addr) >= longint'(desc_base) && longint'(write.addr) < desc_end) begin
+        descriptor_t desc = decode_descriptor(write.data);
+        if (desc.state == DESC_COMPLETE || desc.state == DESC_DROPPED) finals_seen++;
+      end
+    end
+    return finals_seen;
+  endfunction
+
+  task automatic wait_lines(int count, longint unsigned limit = 400000);
+    longint unsigned start = cycle;
+    while (count_finals() < count) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        test_fail($sformatf("%0d of %0d descriptors after %0d cycles", count_finals(), count, limit
+                  ));
+      end
+    end
+    while (!u_axi.quiescent()) @(posedge clk);
+    repeat (64) @(posedge clk);
+  endtask
+
+  // Starts a new check window, for instance after a reset
+  function automatic void restart_log();
+    log_start   = u_axi.image.writes.size();
+    log_scanned = log_start;
+    finals_seen = 0;
+    u_scoreboard.reset_results();
+  endfunction
+
+  task automatic check_scoreboard();
+    if (u_scoreboard.check_all(log_start) != 0) test_fail(u_scoreboard.first_failure);
+    if (u_apb.mismatch_count != 0) test_fail("unexpected PSLVERR outcome");
+    if (u_axi.protocol_errors != 0) test_fail("AXI protocol error");
+    check_counters();
+  endtask
+
+  // Line and drop counters and sticky events against the expected outcomes
+  task automatic check_counters();
+    logic [31:0] value;
+    logic [31:0] want_events = '0;
+    int          complete = 0;
+    int          dropped = 0;
+    foreach (u_scoreboard.expected[n]) begin
+      if (u_scoreboard.expected[n].complete) begin
+        complete++;
+        want_events[EVENT_LINE_DONE] = 1'b1;
+      end else begin
+        dropped++;
+        want_events[event_bit(u_scoreboard.expected[n].cause)] = 1'b1;
+      end
+    end
+    read_reg(REG_LINE_COUNT, value);
+    if (value != complete) test_fail($sformatf("LINE_COUNT %0d, expected %0d", value, complete));
+    read_reg(REG_DROP_COUNT, value);
+    if (value != dropped) test_fail($sformatf("DROP_COUNT %0d, expected %0d", value, dropped));
+    read_reg(REG_EVENTS, value);
+    value[EVENT_SWAP_DONE] = 1'b0;
+    if (value != want_events) begin
+      test_fail($sformatf("EVENTS 0x%08h, expected 0x%08h", value, want_events));
+    end
+  endtask
+
+  task automatic test_pass();
+    if (error_count != 0) test_fail($sformatf("%0d checker errors", error_count));
+    $display("%0d cycles, %0.1f us simulated", cycle, $realtime / 1000.0);
+    $display("PASS %s", test_name);
+    $finish;
+  endtask
+
+  task automatic test_fail(string reason);
+    report_fail(reason);
+    $fatal(1, "%s failed", test_name);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Beam data checks
+  // --------------------------------------------------------------------------
+  // Checks that beam energy peaks near the expected output sample and that
+  // the rest of the line stays well below the peak.
+  task automatic check_echo_peak(int line, int beams, int beam, real expected_sample,
+                                 int tolerance = 40);
+    int  samples = int'(u_scoreboard.lines[line].desc.sample_count);
+    int  peak_sample = -1;
+    int  peak = 0;
+    real far_sum = 0.0;
+    int  far_count = 0;
+    for (int s = 0; s < samples; s++) begin
+      int i_value, q_value, magnitude;
+      u_scoreboard.sample_iq(line, beams, s, beam, i_value, q_value);
+      magnitude = ((i_value < 0) ? -i_value : i_value) + ((q_value < 0) ? -q_value : q_value);
+      if (magnitude > peak) begin
+        peak = magnitude;
+        peak_sample = s;
+      end
+      if (real'(s) < expected_sample - 3.0 * tolerance || real'(s) > expected_sample +
+          3.0 * tolerance) begin
+        far_sum += real'(magnitude);
+        far_count++;
+      end
+    end
+    $display("line %0d beam %0d: peak %0d at sample %0d, expected near %0.1f", line, beam, peak,
+             peak_sample, expected_sample);
+    if (peak == 0) test_fail($sformatf("line %0d beam %0d is all zero", line, beam));
+    if (real'(peak_sample) < expected_sample - tolerance ||
+        real'(peak_sample) > expected_sample + tolerance) begin
+      test_fail(
+          $sformatf(
+          "line %0d beam %0d peaks at %0d, echo at %0.1f", line, beam, peak_sample, expected_sample
+          ));
+    end
+    if (far_count > 0 && far_sum / real'(far_count) * 8.0 > real'(peak)) begin
+      test_fail($sformatf(
+                "line %0d beam %0d: mean level %0.1f away from the echo, peak %0d",
+                line,
+                beam,
+                far_sum / real'(far_count),
+                peak
+                ));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reset-time checks
+  // --------------------------------------------------------------------------
+  property p_quiet_in_reset;
+    @(posedge clk) disable iff (cycle < 3) $past(
+        !rst_n
+    ) |-> (!pready && !pslverr && !awvalid && !wvalid && !bready && !irq);
+  endproperty
+  a_quiet_in_reset :
+  assert property (p_quiet_in_reset)
+  else tb_error("DUT: PREADY, PSLVERR, AXI valid, BREADY or IRQ high in reset");
+
+  // --------------------------------------------------------------------------
+  // Tests
+  // --------------------------------------------------------------------------
+  `include "mbf_test_registers.svh"
+  `include "mbf_test_lines.svh"
+  `include "mbf_test_errors.svh"
+  `include "mbf_test_reset.svh"
+
+  initial begin
+    longint unsigned limit;
+    u_scoreboard.image = u_axi.image;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "reg_reset";
+    report_name = test_name;
+    if ($value$plusargs("WATCHDOG=%d", limit)) watchdog_limit = limit;
+    $display("TEST %s (HAS_COMPOUND=%0b HAS_TAP=%0b HAS_WAVE_TX=%0b)", test_name, HAS_COMPOUND,
+             HAS_TAP, HAS_WAVE_TX);
+
+    case (test_name)
+      "reg_reset":       test_reg_reset();
+      "apb_after_reset": test_apb_after_reset();
+      "one_beam":        test_one_beam();
+      "four_beams":      test_four_beams();
+      "back_to_back":    test_back_to_back();
+      "drop_mismatch":   test_drop_mismatch();
+      "walk_restart":    test_walk_restart();
+      "axi_error":       test_axi_error();
+      "ring4":           test_ring4();
+      "reset_mid":       test_reset_mid();
+      "tap_after_beam":  test_tap_after_beam();
+      "full_rate":       test_full_rate();
+      "adc_gap":         test_adc_gap();
+      default:           test_fail("unknown test");
+    endcase
+    test_pass();
+  end
+
+endmodule
