@@ -1,9 +1,6 @@
 # ============================================================================
 # mbf_bitmodel.py : bit-true model of the fixed-point datapath
 # ============================================================================
-#
-# Inputs are decoded line-entry and table fields on the grids of the
-# fixed-point datapath specification. Table encodings are not modelled here.
 
 import math
 from dataclasses import dataclass, field
@@ -21,6 +18,7 @@ FRAC_MIN       = -32
 FRAC_MAX       = 63
 WINDOW_DEPTH   = 16
 ZONE           = 16
+ZONE_NEVER     = 8191
 G_NEVER        = (1 << 26) - 1
 OVERRANGE_MAX  = 65535
 NCO_SEGMENTS   = 8
@@ -31,9 +29,21 @@ CORDIC_ANGLES  = (67108864, 39616676, 20932363, 10625595, 5333416, 2669308, 1334
                   667531, 333770, 166886, 83443, 41722, 20861, 10430)
 
 DROP_NONE      = "none"
+DROP_SEQUENCE  = "sequence"
+DROP_BUSY      = "busy"
+DROP_CONFIG    = "config"
 DROP_OVERRUN   = "overrun"
 DROP_WINDOW    = "window"
 DROP_DELAY     = "delay"
+DROP_ADC       = "adc"
+DROP_OVERFLOW  = "overflow"
+DROP_AXI       = "axi"
+DROP_COMPOUND  = "compound"
+
+CAUSE_CODES    = {DROP_NONE: 0, DROP_SEQUENCE: 1, DROP_BUSY: 2, DROP_CONFIG: 3, DROP_OVERRUN: 4,
+                  DROP_WINDOW: 5, DROP_DELAY: 6, DROP_ADC: 7, DROP_OVERFLOW: 8, DROP_AXI: 9,
+                  DROP_COMPOUND: 10}
+TX_MODELS      = ("focused", "plane", "diverging", "reserved")
 
 
 def rnd(value, shift):
@@ -73,9 +83,14 @@ class LineEntry:
     tx_offset: int = 0               # 2^-8 sample
     tx_direction: tuple = (0, 1 << 23)
     tx_source: tuple = (0, 0)        # 1/64 um
-    gain_shift: int = 0
     tap: bool = False
     tap_channels: tuple = (0, 1, 2, 3)
+    valid: bool = True
+    tx_desc: int = 0
+    comp_members_minus_one: int = 0
+    comp_member: int = 0
+    comp_weight: int = 0             # Q1.7
+    accept_cos: int = 0              # Q0.12
 
 
 @dataclass
@@ -87,6 +102,8 @@ class Tables:
     fir: np.ndarray                  # 32 coefficients, Q2.16, c[0] newest
     gain: np.ndarray                 # 64 entries, Q4.12
     nco: list = field(default_factory=list)   # profiles of (start, freq, slope)
+    gain_shift: int = 0
+    normals: np.ndarray = None       # (elements, 2) sin and cos, Q1.14
 
 
 def channel_elements(aperture_start):
@@ -260,20 +277,72 @@ def lateral_gate(entry, tables):
     return gate
 
 
-def zone_weights(entry, tables):
-    """Window weight of every pair per zone, shape (zones + 1, 64, 4)."""
+def _ray_bounds(a, c):
+    """First and last zone that one side of the acceptance cone admits."""
+    quotient = np.minimum((np.abs(c) << 10) // np.maximum(np.abs(a), 1), ZONE_NEVER)
+    saturated = np.abs(c) >= 8 * np.abs(a)
+    ceiling = np.minimum(-((-(np.abs(c) << 10)) // np.maximum(np.abs(a), 1)), ZONE_NEVER)
+    first = np.select([(a > 0) & (c < 0), (a < 0) & (c < 0), (a == 0) & (c < 0)],
+                      [np.where(saturated, ZONE_NEVER, ceiling), ZONE_NEVER, ZONE_NEVER], 0)
+    last = np.select([(a < 0) & (c >= 0), (a < 0) & (c < 0), (a == 0) & (c < 0)],
+                     [np.where(saturated, ZONE_NEVER, quotient), 0, 0], ZONE_NEVER)
+    return first, last
+
+
+def accepted_zones(entry, tables):
+    """Z_first and Z_last of every pair, shape (64, 4) each."""
+    elements = channel_elements(entry.aperture_start)
+    sigma = tables.sigma
+    c = entry.accept_cos
+    s = math.isqrt((1 << 24) - c * c)
+    r0 = entry.start_sample * entry.depth_step
+    position = np.array([[rnd(int(v) * sigma, 24) for v in tables.geometry[e]] for e in elements],
+                        dtype=np.int64)
+    nx = np.asarray(tables.normals, dtype=np.int64)[elements, 0]
+    nz = np.asarray(tables.normals, dtype=np.int64)[elements, 1]
+    rays = [((nx * c + nz * s) >> 14, (nz * c - nx * s) >> 14),
+            ((nz * s - nx * c) >> 14, (-(nz * c + nx * s)) >> 14)]
+
+    first = np.zeros((CHANNELS, BEAMS), dtype=np.int64)
+    last = np.zeros_like(first)
+    for b, beam in enumerate(entry.beams):
+        origin = (rnd(2 * beam.ox * sigma, 25), rnd(2 * beam.oz * sigma, 25))
+        dx = (position[:, 0] - origin[0]) >> 6
+        dz = (position[:, 1] - origin[1]) >> 6
+        hx, hz = (r0 * beam.ux) >> 31, (r0 * beam.uz) >> 31
+        wx, wz = (entry.depth_step * beam.ux) >> 17, (entry.depth_step * beam.uz) >> 17
+        vx, vz = hx - dx, hz - dz
+        bounds = []
+        for gx, gz in rays:
+            a = (gx * wz - gz * wx) >> 12
+            cc = (gx * vz - gz * vx) >> 12
+            bounds.append(_ray_bounds(a, cc))
+        first[:, b] = np.maximum(bounds[0][0], bounds[1][0])
+        last[:, b] = np.minimum(bounds[0][1], bounds[1][1])
+    return first, last
+
+
+def zone_weights(entry, tables, accept=False):
+    """Window weight of every pair per zone, shape (zones + 1, 64, 4).
+
+    With accept the acceptance-angle cutoff of accept_cos applies.
+    """
     count = max(entry.length, 1)
     zones = (count + ZONE - 1) // ZONE + 1
     gate = lateral_gate(entry, tables)
     weights = np.zeros((zones, CHANNELS, BEAMS), dtype=np.int64)
     if entry.tap:
         return weights
+    if accept:
+        first, last = accepted_zones(entry, tables)
     for z, y in enumerate(_reciprocals(entry, zones)):
         shift = 28 - y.bit_length()
         mantissa = ((y << shift) >> 12) & 0xFFFF
         scaled = (gate << 3) >> shift
         product = (scaled & 0xFFFF) * mantissa
         inside = (scaled < 1 << 16) & (product < 1 << 31)
+        if accept:
+            inside &= (first <= z) & (z <= last)
         index = (product >> 24) & 127
         weights[z] = np.where(inside, np.asarray(tables.window)[index], 0)
     return weights
@@ -379,7 +448,7 @@ class LineResult:
     tap: np.ndarray = None           # (length, 4) raw 16-bit tap samples
 
 
-def line(values, flags, line_ts, entry, tables, has_wave_tx=True):
+def line(values, flags, line_ts, entry, tables, has_wave_tx=True, accept=False):
     """Expected beam-filter output of one line from the conditioned ring data.
 
     Values and flags are (64, samples) with absolute sample index on axis 1.
@@ -389,7 +458,7 @@ def line(values, flags, line_ts, entry, tables, has_wave_tx=True):
     """
     count = max(entry.length, 1)
     ptr, frac = delay_engine(entry, tables, has_wave_tx)
-    weights = zone_weights(entry, tables)
+    weights = zone_weights(entry, tables, accept)
     zone = np.arange(count) // ZONE
     weight = weights[zone]
     active = (weight != 0) | (weights[zone + 1] != 0)
@@ -440,7 +509,7 @@ def line(values, flags, line_ts, entry, tables, has_wave_tx=True):
             continue
         for part in range(2):
             iq[:, b, part], clip = beam_filter(beam_sum[:, b, part], entry.decimation, tables.fir,
-                                               tables.gain, entry.gain_shift)
+                                               tables.gain, tables.gain_shift)
             saturated |= clip
     return LineResult(iq, cause, cause_sample, overrange_count, saturated, ptr, frac, weight)
 
@@ -494,3 +563,561 @@ def tap_lanes(tap):
         lanes.append((int(sample[1]) << 16) | int(sample[0]))
         lanes.append((int(sample[3]) << 16) | int(sample[2]))
     return lanes
+
+
+# ----------------------------------------------------------------------------
+# Address map
+# ----------------------------------------------------------------------------
+
+REG_CTRL       = 0x008
+REG_SWAP       = 0x020
+REG_FRAME_LEN  = 0x028
+REG_WALK_POS   = 0x02C
+REG_COND       = 0x030
+REG_RING_BASE  = 0x040
+REG_SLOT_STRIDE = 0x044
+REG_SLOT_COUNT = 0x048
+REG_DESC_BASE  = 0x04C
+REG_DEAD_LO    = 0x060
+REG_DEAD_HI    = 0x064
+REG_LANE_MAP   = 0x100
+
+TABLE_LINE     = 0
+TABLE_GEOM     = 1
+TABLE_APOD     = 2
+TABLE_FILT     = 3
+
+LINE_ENTRIES   = 256
+LINE_WORDS     = 16
+MAX_ELEMENTS   = 192
+APOD_ENTRIES   = 128
+NCO_PROFILES   = 4
+
+
+def line_base(bank):
+    return 0x10000 + 0x8000 * bank
+
+
+def geom_base(bank):
+    return 0x20000 + 0x1000 * bank
+
+
+def apod_base(bank):
+    return 0x22000 + 0x200 * bank
+
+
+def filt_base(bank):
+    return 0x24000 + 0x800 * bank
+
+
+def table_of(address):
+    """Table number and bank of a table address, or None for a register."""
+    for table, base, size in ((TABLE_LINE, line_base, 0x8000), (TABLE_GEOM, geom_base, 0x1000),
+                              (TABLE_APOD, apod_base, 0x200), (TABLE_FILT, filt_base, 0x800)):
+        for bank in (0, 1):
+            if base(bank) <= address < base(bank) + size:
+                return table, bank
+    return None
+
+
+# ----------------------------------------------------------------------------
+# Line-table entry encoding
+# ----------------------------------------------------------------------------
+
+# (word, lsb, width, signed) of every field
+LINE_FIELDS = {
+    "valid":                  (0, 0, 1, False),
+    "tx_desc":                (0, 1, 8, False),
+    "tx_model":               (0, 9, 2, False),
+    "beams_minus_one":        (0, 11, 2, False),
+    "decim_minus_one":        (0, 13, 4, False),
+    "out_mode":               (0, 17, 1, False),
+    "comp_members_minus_one": (0, 18, 4, False),
+    "comp_member":            (0, 22, 4, False),
+    "comp_weight":            (0, 26, 8, False),
+    "length":                 (0, 34, 16, False),
+    "depth_step":             (0, 50, 14, False),
+    "start_sample":           (1, 0, 16, False),
+    "aperture_start":         (1, 16, 8, False),
+    "f_number":               (1, 24, 8, False),
+    "accept_cos":             (1, 32, 12, False),
+    "tx_offset":              (2, 32, 24, True),
+    "tx_sin":                 (3, 0, 25, True),
+    "tx_cos":                 (3, 32, 25, True),
+    "tx_source_x":            (4, 0, 24, True),
+    "tx_source_z":            (4, 32, 24, True),
+}
+for _t in range(4):
+    LINE_FIELDS[f"tap_channel{_t}"] = (2, 8 * _t, 6, False)
+for _b in range(BEAMS):
+    LINE_FIELDS[f"beam{_b}_ox"] = (5 + 2 * _b, 0, 24, True)
+    LINE_FIELDS[f"beam{_b}_nco_profile"] = (5 + 2 * _b, 24, 2, False)
+    LINE_FIELDS[f"beam{_b}_oz"] = (5 + 2 * _b, 32, 24, True)
+    LINE_FIELDS[f"beam{_b}_ux"] = (6 + 2 * _b, 0, 25, True)
+    LINE_FIELDS[f"beam{_b}_uz"] = (6 + 2 * _b, 32, 25, True)
+
+
+def entry_fields(entry):
+    fields = dict(valid=int(entry.valid), tx_desc=entry.tx_desc,
+                  tx_model=TX_MODELS.index(entry.tx_model),
+                  beams_minus_one=entry.beams_minus_one, decim_minus_one=entry.decimation - 1,
+                  out_mode=int(entry.tap), comp_members_minus_one=entry.comp_members_minus_one,
+                  comp_member=entry.comp_member, comp_weight=entry.comp_weight,
+                  length=entry.length, depth_step=entry.depth_step,
+                  start_sample=entry.start_sample, aperture_start=entry.aperture_start,
+                  f_number=entry.f_number, accept_cos=entry.accept_cos, tx_offset=entry.tx_offset,
+                  tx_sin=entry.tx_direction[0], tx_cos=entry.tx_direction[1],
+                  tx_source_x=entry.tx_source[0], tx_source_z=entry.tx_source[1])
+    for t, channel in enumerate(entry.tap_channels):
+        fields[f"tap_channel{t}"] = channel
+    for b, beam in enumerate(entry.beams):
+        fields.update({f"beam{b}_ox": beam.ox, f"beam{b}_oz": beam.oz, f"beam{b}_ux": beam.ux,
+                       f"beam{b}_uz": beam.uz, f"beam{b}_nco_profile": beam.nco_profile})
+    return fields
+
+
+def encode_line_entry(entry):
+    """Sixteen 64-bit words of an entry; a value that does not fit raises."""
+    words = [0] * LINE_WORDS
+    for name, value in entry_fields(entry).items():
+        word, lsb, width, is_signed = LINE_FIELDS[name]
+        value = int(value)
+        low, high = (-(1 << (width - 1)), 1 << (width - 1)) if is_signed else (0, 1 << width)
+        if not low <= value < high:
+            raise ValueError(f"line-table field {name} = {value} does not fit {width} bits")
+        words[word] |= (value & ((1 << width) - 1)) << lsb
+    return words
+
+
+def line_field(words, name):
+    word, lsb, width, is_signed = LINE_FIELDS[name]
+    value = (int(words[word]) >> lsb) & ((1 << width) - 1)
+    return signed(value, width) if is_signed else value
+
+
+def decode_line_entry(words):
+    """LineEntry from sixteen 64-bit words, as decode_line_entry of the package."""
+    f = {name: line_field(words, name) for name in LINE_FIELDS}
+    beams = [BeamEntry(f[f"beam{b}_ox"], f[f"beam{b}_oz"], f[f"beam{b}_ux"], f[f"beam{b}_uz"],
+                       f[f"beam{b}_nco_profile"]) for b in range(BEAMS)]
+    return LineEntry(
+        beams=beams, beams_minus_one=f["beams_minus_one"], start_sample=f["start_sample"],
+        depth_step=f["depth_step"], length=f["length"], decimation=f["decim_minus_one"] + 1,
+        f_number=f["f_number"], aperture_start=f["aperture_start"],
+        tx_model=TX_MODELS[f["tx_model"]], tx_offset=f["tx_offset"],
+        tx_direction=(f["tx_sin"], f["tx_cos"]), tx_source=(f["tx_source_x"], f["tx_source_z"]),
+        tap=bool(f["out_mode"]), tap_channels=tuple(f[f"tap_channel{t}"] for t in range(4)),
+        valid=bool(f["valid"]), tx_desc=f["tx_desc"],
+        comp_members_minus_one=f["comp_members_minus_one"], comp_member=f["comp_member"],
+        comp_weight=f["comp_weight"], accept_cos=f["accept_cos"])
+
+
+def line_writes(entry, bank, index):
+    """APB writes of one entry, low half of each word first."""
+    address = line_base(bank) + 128 * index
+    writes = []
+    for w, word in enumerate(encode_line_entry(entry)):
+        writes.append((address + 8 * w, word & 0xFFFFFFFF))
+        writes.append((address + 8 * w + 4, word >> 32))
+    return writes
+
+
+# ----------------------------------------------------------------------------
+# Geometry, window and filter encoding
+# ----------------------------------------------------------------------------
+
+def _field(value, width, is_signed=False):
+    value = int(value)
+    low, high = (-(1 << (width - 1)), 1 << (width - 1)) if is_signed else (0, 1 << width)
+    if not low <= value < high:
+        raise ValueError(f"table value {value} does not fit {width} bits")
+    return value & ((1 << width) - 1)
+
+
+def table_writes(tables, bank):
+    """APB writes of the geometry, window and filter banks of a table set."""
+    writes = [(geom_base(bank), _field(tables.sigma, 32))]
+    normals = tables.normals
+    if normals is None:
+        normals = np.tile([0, 1 << 14], (len(tables.geometry), 1))
+    for e, (x, z) in enumerate(tables.geometry):
+        record = geom_base(bank) + 0x10 + 16 * e
+        sin_q, cos_q = normals[e]
+        writes += [(record, _field(x, 24, True)), (record + 4, _field(z, 24, True)),
+                   (record + 8, (_field(cos_q, 16, True) << 16) | _field(sin_q, 16, True)),
+                   (record + 12, int(bool(tables.dead[e])))]
+
+    writes += [(apod_base(bank) + 4 * i, _field(v, 12)) for i, v in enumerate(tables.window)]
+
+    base = filt_base(bank)
+    writes += [(base + 4 * k, _field(c, 18, True)) for k, c in enumerate(tables.fir)]
+    writes += [(base + 0x80 + 4 * i, _field(g, 16)) for i, g in enumerate(tables.gain)]
+    writes.append((base + 0x180, _field(tables.gain_shift, 5)))
+    for p, profile in enumerate(tables.nco):
+        for s in range(NCO_SEGMENTS):
+            start, freq, slope = profile[s] if s < len(profile) else (0, 0, 0)
+            segment = base + 0x200 + 0x80 * p + 0x10 * s
+            writes += [(segment, _field(start, 16)), (segment + 4, _field(freq, 24)),
+                       (segment + 8, _field(slope, 24, True))]
+    return writes
+
+
+def decode_tables(memory, geom_bank, apod_bank, filt_bank):
+    """Tables as the block reads them from a memory image of 32-bit words.
+
+    Words never written read as zero here, where the block holds whatever the
+    RAM powered up with.
+    """
+    def read(address, width, is_signed=False):
+        value = memory.get(address, 0) & ((1 << width) - 1)
+        return signed(value, width) if is_signed else value
+
+    base = geom_base(geom_bank)
+    records = [base + 0x10 + 16 * e for e in range(MAX_ELEMENTS)]
+    geometry = np.array([[read(r, 24, True), read(r + 4, 24, True)] for r in records], np.int64)
+    normals = np.array([[read(r + 8, 16, True), signed(read(r + 8, 32) >> 16, 16)]
+                        for r in records], np.int64)
+    dead = np.array([bool(read(r + 12, 1)) for r in records])
+    window = np.array([read(apod_base(apod_bank) + 4 * i, 12) for i in range(APOD_ENTRIES)],
+                      np.int64)
+    base = filt_base(filt_bank)
+    fir = np.array([read(base + 4 * k, 18, True) for k in range(FIR_TAPS)], np.int64)
+    gain = np.array([read(base + 0x80 + 4 * i, 16) for i in range(GAIN_ENTRIES)], np.int64)
+    nco_table = []
+    for p in range(NCO_PROFILES):
+        segments = []
+        for s in range(NCO_SEGMENTS):
+            segment = base + 0x200 + 0x80 * p + 0x10 * s
+            segments.append((read(segment, 16), read(segment + 4, 24), read(segment + 8, 24, True)))
+        nco_table.append(segments)
+    return Tables(geometry=geometry, dead=dead, sigma=read(geom_base(geom_bank), 32),
+                  window=window, fir=fir, gain=gain, nco=nco_table,
+                  gain_shift=read(base + 0x180, 5), normals=normals)
+
+
+def decode_entry(memory, bank, index):
+    address = line_base(bank) + 128 * index
+    words = [memory.get(address + 8 * w, 0) | (memory.get(address + 8 * w + 4, 0) << 32)
+             for w in range(LINE_WORDS)]
+    return decode_line_entry(words)
+
+
+# ----------------------------------------------------------------------------
+# Registers
+# ----------------------------------------------------------------------------
+
+@dataclass
+class Registers:
+    hp_shift: int = 0
+    hp_bypass: bool = True
+    dead_channels: np.ndarray = field(default_factory=lambda: np.zeros(CHANNELS, dtype=bool))
+    lane_map: np.ndarray = field(default_factory=lambda: np.arange(CHANNELS))
+    frame_length: int = 1
+    walk_pos: int = 0
+    ring_base: int = 0
+    slot_stride: int = 0
+    slot_count: int = 1
+    desc_base: int = 0
+
+
+def register_writes(registers):
+    dead = sum(1 << c for c in range(CHANNELS) if registers.dead_channels[c])
+    writes = [(REG_COND, (int(registers.hp_bypass) << 8) | (registers.hp_shift & 0xF)),
+              (REG_DEAD_LO, dead & 0xFFFFFFFF), (REG_DEAD_HI, dead >> 32)]
+    for w in range(CHANNELS // 4):
+        value = sum(int(registers.lane_map[4 * w + j]) << (8 * j) for j in range(4))
+        writes.append((REG_LANE_MAP + 4 * w, value))
+    writes += [(REG_FRAME_LEN, registers.frame_length), (REG_WALK_POS, registers.walk_pos),
+               (REG_RING_BASE, registers.ring_base & ~0xFF),
+               (REG_SLOT_STRIDE, registers.slot_stride & ~0xFF),
+               (REG_SLOT_COUNT, registers.slot_count), (REG_DESC_BASE, registers.desc_base & ~0xF)]
+    return writes
+
+
+# ----------------------------------------------------------------------------
+# Programmed state
+# ----------------------------------------------------------------------------
+
+@dataclass
+class Block:
+    """Registers, table memory and active banks after a series of APB writes."""
+    memory: dict = field(default_factory=dict)
+    registers: Registers = field(default_factory=Registers)
+    active: list = field(default_factory=lambda: [0] * 4)
+    enable: bool = False
+    refused: list = field(default_factory=list)
+
+    def write(self, address, data):
+        """One APB write with every strobe set. A refused write is recorded."""
+        data &= 0xFFFFFFFF
+        place = table_of(address)
+        if place is not None:
+            table, bank = place
+            if bank == self.active[table]:
+                self.refused.append((address, data))
+                return
+            self.memory[address] = data
+            return
+
+        regs = self.registers
+        locked = (REG_FRAME_LEN, REG_WALK_POS, REG_RING_BASE, REG_SLOT_STRIDE, REG_SLOT_COUNT,
+                  REG_DESC_BASE, REG_DEAD_LO, REG_DEAD_HI)
+        if self.enable and (address in locked or REG_LANE_MAP <= address < REG_LANE_MAP + 64):
+            self.refused.append((address, data))
+            return
+        if address == REG_CTRL:
+            self.enable = bool(data & 1)
+        elif address == REG_SWAP:
+            requested = (data | (data >> 4)) & 0xF
+            if not self.enable:
+                for t in range(4):
+                    if requested >> t & 1:
+                        self.active[t] ^= 1
+            else:
+                raise ValueError("swap while enabled is not modelled")
+        elif address == REG_COND:
+            regs.hp_shift, regs.hp_bypass = data & 0xF, bool(data >> 8 & 1)
+        elif address in (REG_DEAD_LO, REG_DEAD_HI):
+            first = 0 if address == REG_DEAD_LO else 32
+            regs.dead_channels[first:first + 32] = [(data >> c) & 1 for c in range(32)]
+        elif REG_LANE_MAP <= address < REG_LANE_MAP + 64:
+            w = (address - REG_LANE_MAP) // 4
+            regs.lane_map[4 * w:4 * w + 4] = [(data >> (8 * j)) & 0x3F for j in range(4)]
+        elif address == REG_FRAME_LEN:
+            if 1 <= (data & 0x1FF) <= LINE_ENTRIES:
+                regs.frame_length = data & 0x1FF
+            else:
+                self.refused.append((address, data))
+        elif address == REG_WALK_POS:
+            regs.walk_pos = data & 0xFF
+        elif address == REG_RING_BASE:
+            regs.ring_base = data & ~0xFF
+        elif address == REG_SLOT_STRIDE:
+            regs.slot_stride = data & ~0xFF
+        elif address == REG_SLOT_COUNT:
+            if data & 0xFFFF:
+                regs.slot_count = data & 0xFFFF
+            else:
+                self.refused.append((address, data))
+        elif address == REG_DESC_BASE:
+            regs.desc_base = data & ~0xF
+
+    def entry(self, index):
+        return decode_entry(self.memory, self.active[TABLE_LINE], index)
+
+    def tables(self):
+        return decode_tables(self.memory, self.active[TABLE_GEOM], self.active[TABLE_APOD],
+                             self.active[TABLE_FILT])
+
+
+def program(writes):
+    block = Block()
+    for address, data in writes:
+        block.write(address, data)
+    return block
+
+
+# ----------------------------------------------------------------------------
+# Scan sequencer
+# ----------------------------------------------------------------------------
+
+@dataclass
+class Build:
+    has_compound: bool = True
+    has_tap: bool = True
+    has_wave_tx: bool = True
+    accept_cutoff: bool = True
+
+
+def config_fails(entry, build):
+    """True when word 0 of an entry fails a configuration check."""
+    beam_line = not entry.tap
+    checks = [not entry.valid, entry.tx_model == "reserved",
+              entry.tx_model != "focused" and not build.has_wave_tx,
+              entry.tap and not build.has_tap,
+              entry.comp_members_minus_one != 0 and not build.has_compound,
+              entry.length == 0,
+              beam_line and entry.beams_minus_one >= 2 and entry.decimation == 1,
+              beam_line and entry.comp_members_minus_one != 0
+              and entry.length > 4096 * entry.decimation,
+              beam_line and entry.depth_step < 0x2000]
+    return any(checks)
+
+
+def walk(block, triggers, build):
+    """Outcome of every trigger: (timestamp, index, cause), cause none for a line."""
+    frame = block.registers.frame_length
+    position = block.registers.walk_pos
+    zero = block.entry(0)
+    outcomes = []
+
+    def following(i):
+        return 0 if i + 1 >= frame else i + 1
+
+    for timestamp, descriptor in triggers:
+        current = block.entry(position)
+        if position != 0 and descriptor == zero.tx_desc and current.tx_desc != zero.tx_desc:
+            cause = DROP_CONFIG if config_fails(zero, build) else DROP_NONE
+            outcomes.append((timestamp, 0, cause))
+            position = following(0)
+            continue
+        if descriptor != current.tx_desc:
+            cause = DROP_SEQUENCE
+        elif position != 0 and current.tx_desc == zero.tx_desc:
+            cause = DROP_CONFIG
+        elif config_fails(current, build):
+            cause = DROP_CONFIG
+        else:
+            cause = DROP_NONE
+        outcomes.append((timestamp, position, cause))
+        position = following(position)
+    return outcomes
+
+
+# ----------------------------------------------------------------------------
+# Whole block
+# ----------------------------------------------------------------------------
+
+@dataclass
+class Descriptor:
+    index: int
+    timestamp: int
+    state: int                       # 2 complete, 3 dropped
+    cause: str
+    members: int = 1
+    lanes_per_sample: int = 0
+    lanes: list = field(default_factory=list)
+    overrange: int = 0
+
+    @property
+    def samples(self):
+        return len(self.lanes) // self.lanes_per_sample if self.lanes_per_sample else 0
+
+
+def run(block, codes, overrange, triggers, build=None):
+    """Descriptors that a programmed block writes for an ADC stream.
+
+    Codes and overrange are (64 lanes, samples), ADC sample index on axis 1,
+    every sample valid. Triggers are (sample index, tx_desc) in time order.
+    The stream must reach past the last sample that any line needs, because
+    a sample outside it counts as overwritten in the ring.
+    """
+    build = build or Build()
+    regs = block.registers
+    values, flags, _ = condition(codes, overrange, regs.hp_shift, regs.hp_bypass,
+                                 regs.dead_channels, regs.lane_map)
+    tables = block.tables()
+    descriptors = []
+    group = None
+
+    def close_group(cause):
+        descriptors.append(Descriptor(group["index"], group["timestamp"], 3, cause,
+                                      members=group["member"] + 1))
+
+    for timestamp, index, cause in walk(block, triggers, build):
+        entry = block.entry(index)
+        if cause != DROP_NONE:
+            if group is not None:
+                # A token takes the expected member's place and drops the group.
+                group.update(member=group["member"] + 1, index=index, timestamp=timestamp,
+                             dropped=True)
+                if group["member"] == group["size"] - 1:
+                    close_group(DROP_COMPOUND)
+                    group = None
+                continue
+            descriptors.append(Descriptor(index, timestamp, 3, cause))
+            continue
+
+        result = line(values, flags, timestamp, entry, tables, build.has_wave_tx,
+                      build.accept_cutoff)
+        size = entry.comp_members_minus_one + 1
+        member_line = not entry.tap and size > 1
+        expected = (group is not None and member_line and size == group["size"]
+                    and entry.length == group["length"]
+                    and entry.decimation == group["decimation"]
+                    and entry.comp_member == group["member"] + 1)
+        if group is not None and not expected:
+            close_group(DROP_COMPOUND)
+            group = None
+
+        if member_line:
+            if group is None:
+                group = dict(size=size, length=entry.length, decimation=entry.decimation,
+                             member=entry.comp_member, dropped=entry.comp_member != 0,
+                             iq=[], weights=[])
+            group.update(member=entry.comp_member, index=index, timestamp=timestamp)
+            group["dropped"] |= result.cause != DROP_NONE
+            group["iq"].append(result.iq)
+            group["weights"].append(entry.comp_weight)
+            if group["member"] < size - 1:
+                continue
+            if group["dropped"]:
+                own = result.cause if result.cause != DROP_NONE else DROP_COMPOUND
+                close_group(own)
+            else:
+                iq, _ = compound(group["iq"], group["weights"])
+                beams = entry.beams_minus_one + 1
+                descriptors.append(Descriptor(index, timestamp, 2, DROP_NONE, members=size,
+                                              lanes_per_sample=beams,
+                                              lanes=beam_lanes(iq, beams),
+                                              overrange=result.overrange))
+            group = None
+            continue
+
+        if result.cause != DROP_NONE:
+            descriptors.append(Descriptor(index, timestamp, 3, result.cause))
+        elif entry.tap:
+            descriptors.append(Descriptor(index, timestamp, 2, DROP_NONE, lanes_per_sample=2,
+                                          lanes=tap_lanes(result.tap),
+                                          overrange=result.overrange))
+        else:
+            beams = entry.beams_minus_one + 1
+            descriptors.append(Descriptor(index, timestamp, 2, DROP_NONE, lanes_per_sample=beams,
+                                          lanes=beam_lanes(result.iq, beams),
+                                          overrange=result.overrange))
+
+    # Slot end
+    stride = block.registers.slot_stride
+    for d in descriptors:
+        if d.state == 2 and 4 * len(d.lanes) > stride:
+            d.state, d.cause, d.lanes = 3, DROP_OVERFLOW, []
+    return descriptors
+
+
+def write_expected(descriptors, path):
+    """Expected line file: a header row per descriptor, a row per sample."""
+    with open(path, "w") as handle:
+        for n, d in enumerate(descriptors):
+            complete = d.state == 2
+            samples = d.samples if complete else 0
+            handle.write(f"L {n} {d.state} {CAUSE_CODES[d.cause]} {samples} "
+                         f"{max(d.lanes_per_sample, 1)}\n")
+            for s in range(samples):
+                row = d.lanes[s * d.lanes_per_sample:(s + 1) * d.lanes_per_sample]
+                handle.write(" ".join(f"{lane:08x}" for lane in row) + "\n")
+
+
+def read_lines(path):
+    """Line file as written by write_expected or by the testbench dump."""
+    lines = []
+    with open(path) as handle:
+        tokens = handle.read().split()
+    position = 0
+    while position < len(tokens):
+        if tokens[position] != "L":
+            raise ValueError(f"{path}: expected a header at token {position}")
+        n, state, cause, samples, words = (int(t) for t in tokens[position + 1:position + 6])
+        position += 6
+        lanes = [int(t, 16) for t in tokens[position:position + samples * words]]
+        if len(lanes) != samples * words:
+            raise ValueError(f"{path}: line {n} is cut short")
+        position += samples * words
+        lines.append(dict(n=n, state=state, cause=cause, samples=samples, words=words,
+                          lanes=lanes))
+    return lines
+
+
+def lanes_to_iq(lanes, beams):
+    """(samples, beams, 2) signed I and Q from beam lanes."""
+    raw = np.asarray(lanes, dtype=np.int64).reshape(-1, beams)
+    return np.stack([signed(raw & 0xFFFF, 16), signed(raw >> 16, 16)], axis=-1)

@@ -6,7 +6,7 @@ import argparse
 import json
 import os
 import sys
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
@@ -269,6 +269,8 @@ def record_needed(scene):
 
 DEPTH_STEP     = 0x2000       # half a sample-distance unit per output sample
 DIR_ONE        = 1 << 23
+NORMAL_ONE     = 1 << 14
+ACCEPT_ONE     = 1 << 12
 
 
 def direction_code(angle):
@@ -297,9 +299,11 @@ def bit_tables(scene):
     fir = np.rint(fir / fir.sum() * 65536)
     frequency = int(round(beam.nco_frequency / scene.sample_rate * 2 ** 24))
     profile = [(0, frequency, 0)] + [(0, 0, 0)] * (mbf_bitmodel.NCO_SEGMENTS - 1)
+    normals = np.rint(scene.probe.normals() * NORMAL_ONE).astype(np.int64)
     return mbf_bitmodel.Tables(geometry=scene.probe.table(), dead=~scene.alive, sigma=sigma,
                                window=window, fir=fir.astype(np.int64),
-                               gain=np.full(mbf_bitmodel.GAIN_ENTRIES, 4096), nco=[profile] * 4)
+                               gain=np.full(mbf_bitmodel.GAIN_ENTRIES, 4096), nco=[profile] * 4,
+                               normals=normals)
 
 
 def bit_entry(scene, firing):
@@ -317,7 +321,14 @@ def bit_entry(scene, firing):
         length=first.length, decimation=first.decimation,
         f_number=int(round(first.f_number * 16)), aperture_start=firing.aperture_start,
         tx_model=transmit.model,
-        tx_offset=int(round(transmit.scaled(scale).default_offset() * 256)))
+        tx_offset=int(round(transmit.scaled(scale).default_offset() * 256)),
+        accept_cos=min(int(round(max(np.cos(first.acceptance), 0.0) * ACCEPT_ONE)),
+                       ACCEPT_ONE - 1))
+    members = sum(1 for f in scene.firings if f.group == firing.group)
+    if members > 1:
+        entry.comp_members_minus_one = members - 1
+        entry.comp_member = firing.member
+        entry.comp_weight = int(round(128 / members))
     if transmit.model == "plane":
         entry.tx_direction = direction_code(transmit.angle)
     if transmit.model == "diverging":
@@ -349,21 +360,35 @@ def bit_reference(scene, echo_list=None, keys=None, tables=None):
     lines = []
     for group, slot in sorted(members):
         firing = next(f for f in scene.firings if f.group == group)
-        beam = firing.beams[slot]
         iq = members[(group, slot)]
         if len(iq) > 1:
             weight = int(round(128 / len(iq)))
             iq, _ = mbf_bitmodel.compound(iq, [weight] * len(iq))
         else:
             iq = iq[0]
-        rate = beam.decimation
-        lag = 2 * (rate - 1) + (mbf_bitmodel.FIR_TAPS - 1) / 2 * rate
-        sample = (beam.length - 1) % rate + rate * np.arange(len(iq)) - lag
-        lines.append(mbf_float_bf.Line(
-            (iq[:, 0] + 1j * iq[:, 1]).astype(np.complex128), sample,
-            beam.depths(scene.sound_speed, scene.sample_rate, sample),
-            beam.points(scene.sound_speed, scene.sample_rate, sample), None))
+        lines.append(bit_line(scene, firing.beams[slot], iq))
     return lines
+
+
+def bit_line(scene, beam, iq):
+    """Line object of one beam's block output, (samples, 2) I and Q."""
+    iq = np.asarray(iq)
+    rate = beam.decimation
+    lag = 2 * (rate - 1) + (mbf_bitmodel.FIR_TAPS - 1) / 2 * rate
+    sample = (beam.length - 1) % rate + rate * np.arange(len(iq)) - lag
+    return mbf_float_bf.Line(
+        (iq[:, 0] + 1j * iq[:, 1]).astype(np.complex128), sample,
+        beam.depths(scene.sound_speed, scene.sample_rate, sample),
+        beam.points(scene.sound_speed, scene.sample_rate, sample), None)
+
+
+def select(scene, groups):
+    """Copy of a scene with only the firings of the listed groups."""
+    groups = set(groups)
+    known = {f.group for f in scene.firings}
+    if not groups or not groups <= known:
+        raise ValueError(f"groups must be taken from 0 to {max(known)}")
+    return replace(scene, firings=[f for f in scene.firings if f.group in groups])
 
 
 # ----------------------------------------------------------------------------

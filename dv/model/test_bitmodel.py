@@ -212,6 +212,55 @@ def test_aperture_against_real_arithmetic():
     assert not weights[:, :, 1:].any()
 
 
+ACCEPT_CASES = [
+    # kind, elements, pitch, radius, speed, position, steer, start depth, length
+    ("convex", 192, 0.5e-3, 0.06, 1400.0, 45.0, 0.0, 0.002, 12000),
+    ("convex", 192, 0.5e-3, 0.06, 1540.0, -20.0, 30.0, 0.002, 6000),
+    ("phased", 64, 0.3e-3, 0.0, 1540.0, 0.0, 45.0, 0.002, 8000),
+    ("phased", 64, 0.3e-3, 0.0, 1650.0, 0.0, -30.0, 0.010, 4000),
+]
+
+
+@pytest.mark.parametrize("case", ACCEPT_CASES, ids=lambda c: f"{c[0]}-{c[5]:g}-{c[6]:g}")
+@pytest.mark.parametrize("degrees", [30.0, 60.0, 89.0])
+def test_acceptance_against_real_arithmetic(case, degrees):
+    probe, _, _, entry, tables, _ = _delay_case(*case, "focused")
+    entry.accept_cos = int(round(np.cos(np.radians(degrees)) * 4096))
+    entry.beams[1] = replace(entry.beams[0], ux=entry.beams[0].ux // 2)
+    entry.beams_minus_one, entry.f_number = 1, 8
+    tables.normals = np.rint(probe.normals() * 2 ** 14).astype(np.int64)
+    first, last = bm.accepted_zones(entry, tables)
+    plain = bm.zone_weights(entry, tables)
+    cut = bm.zone_weights(entry, tables, accept=True)
+    assert np.all((cut == plain) | (cut == 0))
+
+    ids = mbf_geom.aperture_elements(entry.aperture_start)
+    scale = tables.sigma / 2.0 ** 36
+    elements = tables.geometry[ids] * scale
+    normals = tables.normals[ids] / 2.0 ** 14
+    step = entry.depth_step / 2.0 ** 14
+    limit = np.arccos(entry.accept_cos / 4096)
+    disagree = 0
+    for b in range(2):
+        beam = entry.beams[b]
+        origin = np.array([beam.ox, beam.oz]) * scale
+        u = np.array([beam.ux, beam.uz]) / 2.0 ** 23
+        for z in range(plain.shape[0]):
+            focus = origin + (entry.start_sample + 16 * z) * step * u
+            relative = focus - elements
+            distance = np.hypot(*relative.T)
+            cosine = np.sum(relative * normals, axis=1) / distance
+            angle = np.arccos(np.clip(cosine, -1.0, 1.0))
+            margin = 2.0 ** -10 + (1 / 16 + z / 2 ** 14) / distance
+            decided = (first[:, b] <= z) & (z <= last[:, b])
+            wrong = decided != (angle <= limit)
+            assert np.all(np.abs(angle - limit)[wrong] <= margin[wrong])
+            disagree += wrong.sum()
+            assert np.array_equal(cut[z, :, b], np.where(decided, plain[z, :, b], 0))
+    assert disagree <= 64
+    assert np.any(cut[:, :, :2] != plain[:, :, :2]) or degrees > 45.0
+
+
 # ----------------------------------------------------------------------------
 # NCO and rotation
 # ----------------------------------------------------------------------------
