@@ -584,6 +584,7 @@ module mbf_tb_top
   `include "mbf_test_lines.svh"
   `include "mbf_test_errors.svh"
   `include "mbf_test_reset.svh"
+  `include "mbf_test_perf.svh"
 
   initial begin
     longint unsigned limit;
@@ -608,7 +609,11 @@ module mbf_tb_top
       "tap_after_beam":  test_tap_after_beam();
       "full_rate":       test_full_rate();
       "adc_gap":         test_adc_gap();
-      default:           test_fail("unknown test");
+      default: begin
+        bit found;
+        run_perf_test(test_name, found);
+        if (!found) test_fail("unknown test");
+      end
     endcase
     test_pass();
   end
