@@ -1,0 +1,963 @@
+===================================
+Mindanao-BF Interface Specification
+===================================
+
+1. Design
+=========
+
+Mindanao-BF is a receive beamformer for 64 ADC channels. For every output
+sample it computes the exact delay from each element to the focal point of up
+to four parallel beams, selects the sample at that delay, rotates it by the
+demodulation phase and the fractional delay, weights it by the apodization and
+sums the 64 products per beam. Each beam is low-pass filtered and decimated,
+can be compounded over firings, and is written to memory as a whole line with
+a 16-byte descriptor. Software programs the block through APB4 and reads lines
+from a frame ring in memory.
+
+The block has one clock and one reset. One ADC sample period is the unit of
+time. The distance sound travels in one sample period (c/fs) is the unit of
+length of the delay arithmetic, and a focal depth of d units corresponds to a
+round-trip time of 2d samples.
+
+1.1 Build options
+-----------------
+
+Three parameters of ``mbf_top`` leave options out. The default build has all
+three. The second shipped build has all three set to 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Option
+   * - ``HAS_COMPOUND``
+     - 1
+     - Compounding accumulator
+   * - ``HAS_TAP``
+     - 1
+     - Channel-data tap (``out_mode`` = 1)
+   * - ``HAS_WAVE_TX``
+     - 1
+     - Plane-wave and diverging-wave transmit models
+
+A line-table entry that asks for a removed option is dropped with cause CONFIG.
+
+2. Ports
+========
+
+All ports are synchronous to ``i_clk``. The table below lists them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock, 64 MHz, equal to the ADC sample rate
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``i_adc_valid``
+     - in
+     - 1
+     - A sample is present on every lane in this cycle
+   * - ``i_adc_data``
+     - in
+     - 64 x 14
+     - Lane samples, two's complement, lane l in bits [14l+13:14l]
+   * - ``i_adc_overrange``
+     - in
+     - 64
+     - Overrange flag of each lane, with its sample
+   * - ``i_tx_trigger``
+     - in
+     - 1
+     - One-cycle pulse at the start of a firing
+   * - ``i_tx_desc``
+     - in
+     - 8
+     - Transmit descriptor index of the firing, valid with the trigger
+   * - ``i_psel`` ... ``o_pslverr``
+     - 
+     - 
+     - APB4 slave: ``i_paddr`` 18 bits, ``i_pwdata`` and ``o_prdata`` 32 bits,
+       ``i_pstrb`` 4 bits, ``i_pprot`` 3 bits (ignored)
+   * - ``o_aw*``, ``o_w*``, ``i_b*``
+     - 
+     - 
+     - AXI4 write master: ID 4 bits, address 32 bits, data 128 bits, strobe
+       16 bits. The read channels are not present.
+   * - ``o_irq``
+     - out
+     - 1
+     - Level interrupt, high while any enabled status bit is set
+
+3. Clock and reset
+==================
+
+The block has a single clock domain, so a reset of the block is a reset of
+the clock domain. While ``i_rst_n`` is low and in the cycle it rises:
+
+* ``o_pready`` is low, so no APB transfer completes, and ``o_pslverr`` is low.
+* ``o_awvalid`` and ``o_wvalid`` are low and ``o_bready`` is low, so no AXI
+  transfer takes place. A burst in flight at reset is abandoned, and the
+  memory behind it is left as the slave has written it.
+* ``o_irq`` is low.
+* ADC samples and triggers are ignored.
+
+Reset returns every register to the reset value in section 5, empties the
+firing queue, the line contexts, the output FIFO and the compounding
+accumulator, marks bank 0 of every table active, and clears the sample counter.
+Table contents (both banks of the line, geometry, apodization and filter
+tables) are RAM and flop arrays that reset does not clear. An APB access in
+the first cycle after ``i_rst_n`` rises is served normally, with the access
+timing of section 5.
+
+4. Operation
+============
+
+4.1 Line flow
+-------------
+
+A firing is announced by ``i_tx_trigger`` with its transmit descriptor index.
+The block timestamps the trigger with the index of the ADC sample presented
+in the same cycle, checks it against the next entry of the line-table walk,
+captures the active bank of every table for the line, and queues it. The
+delay engine sets up the next line while the current one runs. The front of
+the datapath produces one output sample per cycle unless it waits for data.
+Every path after the sample window has a fixed latency, so lines leave the
+block in firing order.
+
+4.2 Output sample positions
+---------------------------
+
+Output sample k of a line (k = 0 .. length - 1) has its focal point at
+P = O + r(k) u for each beam, with O the beam origin, u = (sin theta, cos
+theta) its direction and r(k) = (start_sample + k) s in units of c/fs. The
+depth step s = depth_step / 2^14 is 1/2 for an ordinary focused line, which
+makes the round-trip time advance one sample per output sample. A tilted
+plane-wave or diverging-wave line uses s = 1 / (1 + cos(alpha - theta)) of
+its fastest beam, so its delay also advances at most one sample per output
+sample. Members of a compounding group must share one depth step.
+
+4.3 Firing order and descriptors
+--------------------------------
+
+Every trigger received while the block is enabled yields exactly one
+descriptor, for a complete line or for a flagged drop, in firing order, with
+the exceptions below.
+
+* A compounding group yields one descriptor, at the position of its last
+  member, holding the member count. Its other members yield none.
+* A run of triggers rejected because the firing queue is full yields one BUSY
+  descriptor, right after the descriptor of the newest queued line, holding
+  the number of triggers in the run and the timestamp and table index of the
+  first.
+
+Triggers while the block is disabled are ignored and yield no descriptor.
+
+4.4 Firing interval
+-------------------
+
+The front produces at most one output sample per cycle and a line switch can
+cost up to 16 cycles. A trigger must therefore follow the previous accepted
+trigger by at least the previous line's length plus 16 cycles. A trigger that
+arrives sooner sets the EARLY_TRIGGER status bit and the early flag of its
+line. It is still accepted, and the firing queue and the ring absorb the
+backlog until they would overrun.
+
+5. Registers and tables
+=======================
+
+5.1 Register interface
+----------------------
+
+The block is programmed through an APB4 slave with 18-bit byte addresses and
+32-bit data, clocked by the block clock. Bits 1:0 of PADDR and PPROT are
+ignored. PSTRB is honoured on every write: a byte whose strobe is low keeps its
+old value, and for W1C and request registers it has no effect. The address map
+is given below.
+
+.. table:: Address map
+
+   ==================  ==================  ========================================
+   Byte address        Size                Contents
+   ==================  ==================  ========================================
+   0x00000             0x1000              Control and status registers
+   0x10000 + b*0x8000  0x8000              Line table, bank b
+   0x20000 + b*0x1000  0x1000              Geometry table, bank b
+   0x22000 + b*0x200   0x200               Apodization window, bank b
+   0x24000 + b*0x800   0x800               Filter table, bank b
+   ==================  ==================  ========================================
+
+Every address not listed in sections 3 and 4 is unmapped.
+
+5.2 Transfers
+-------------
+
+5.2.1 Wait states
+~~~~~~~~~~~~~~~~~
+
+PREADY, PSLVERR and PRDATA are driven from flops, so each response is decided
+in the cycle before it appears. PREADY depends on the target as the following
+table shows. A memory port is busy when a hardware reader holds it in that
+cycle (section 4.5).
+
+.. table:: PREADY timing, cycles of the access phase
+
+   ====================================  =============================================
+   Transfer                              PREADY high in
+   ====================================  =============================================
+   Any transfer that returns PSLVERR     the first access cycle
+   Write to a register or flop table     the first access cycle
+   Write to the line or geometry table   the cycle after the first cycle of the
+                                         transfer, setup included, in which the
+                                         memory port is free (the write happens
+                                         then)
+   Read of a register or flop table      the second access cycle (one wait state)
+   Read of the line or geometry table    the second cycle after the first access
+                                         cycle in which the memory port is free
+                                         (at least two wait states)
+   ====================================  =============================================
+
+No transfer is accepted while the block is in reset. PREADY and PSLVERR stay
+low during reset and in the cycle in which it ends, and an access whose setup
+phase falls in the first cycle after reset is served normally. PRDATA is zero
+except in the cycle in which PREADY ends a read without error.
+
+5.2.2 Errors
+~~~~~~~~~~~~
+
+A transfer that returns PSLVERR changes nothing and a read that returns PSLVERR
+returns zero. The checks are made in the setup cycle against the state that the
+first access cycle will see, and a register write takes effect in the cycle in
+which PREADY is high. Only bits inside a field take part in a value check
+(case E4), so a write with reserved bits set is judged on its fields alone. The
+cases are listed below.
+
+.. table:: PSLVERR cases
+
+   ======  ==============================================================================
+   Case    Condition
+   ======  ==============================================================================
+   E1      Unmapped address, read or write
+   E2      Write to a read-only register (ID, FEATURES, STATUS, IRQ_PENDING, BANKS,
+           SAMPLE_COUNT)
+   E3      Write while CTRL.ENABLE = 1 to FRAME_LEN, WALK_POS, RING_BASE, SLOT_STRIDE,
+           SLOT_COUNT, DESC_BASE, DEAD_LO, DEAD_HI or LANE_MAP
+   E4      Write that would leave FRAME_LEN[8:0] outside 1 to 256 or SLOT_COUNT[15:0] at 0
+   E5      Write to SWAP requesting a table whose swap is already pending (no request of
+           that write takes effect)
+   E6      Write to a table bank that is active, in use (section 5.3), or the shadow bank
+           of a table with a swap pending
+   ======  ==============================================================================
+
+5.3 Control and status registers
+--------------------------------
+
+The registers are listed below. Reserved bits read as zero and ignore writes.
+RW* registers are writable only while CTRL.ENABLE is 0 (case E3).
+
+.. table:: Register map
+
+   ======  ============  ======  ==========  ====================================================
+   Offset  Name          Access  Reset       Fields
+   ======  ============  ======  ==========  ====================================================
+   0x000   ID            RO      0x4D424601  Block identifier
+   0x004   FEATURES      RO      0x0704C040  [7:0] channels (64), [15:8] elements (192),
+                                             [19:16] beams (4), [24] compounding,
+                                             [25] channel-data tap, [26] plane and diverging
+                                             transmit; bits 26:24 follow the build options
+   0x008   CTRL          RW      0x0         [0] ENABLE
+   0x00C   STATUS        RO      0x0         [2:0] lines in the firing queue,
+                                             [8:4] line tags in use
+   0x010   EVENTS        W1C     0x0         Sticky event bits, table 3.2
+   0x014   IRQ_ENABLE    RW      0x0         [17:0] interrupt enable per event bit
+   0x018   IRQ_PENDING   RO      0x0         EVENTS and IRQ_ENABLE
+   0x020   SWAP          W, R    0x0         Write: [3:0] swap table t at the next line,
+                                             [7:4] swap table t at the next frame (frame wins
+                                             when both are set). Read: [3:0] swap pending,
+                                             [7:4] pending swap is at a frame boundary
+   0x024   BANKS         RO      0x0         [3:0] active bank of table t, [11:8] bank 0 of
+                                             table t in use, [15:12] bank 1 of table t in use
+   0x028   FRAME_LEN     RW*     0x1         [8:0] line-table entries per frame, 1 to 256
+   0x02C   WALK_POS      RW*     0x0         [7:0] entry that the next trigger is checked
+                                             against; reads the current walk position
+   0x030   COND          RW      0x100       [3:0] DC high-pass shift, [8] high-pass bypass
+   0x040   RING_BASE     RW*     0x0         [31:8] frame-ring base address, [7:0] read 0
+   0x044   SLOT_STRIDE   RW*     0x0         [31:8] slot stride in bytes, [7:0] read 0
+   0x048   SLOT_COUNT    RW*     0x1         [15:0] slots in the frame ring, at least 1
+   0x04C   DESC_BASE     RW*     0x0         [31:4] descriptor-ring base, [3:0] read 0
+   0x050   LINE_COUNT    RW      0x0         Descriptors of complete lines, wraps
+   0x054   DROP_COUNT    RW      0x0         Descriptors of dropped lines and BUSY runs, wraps
+   0x058   SAMPLE_COUNT  RO      0x0         Free-running ADC sample counter
+   0x060   DEAD_LO       RW*     0x0         Dead-channel mask, channels 31 to 0
+   0x064   DEAD_HI       RW*     0x0         Dead-channel mask, channels 63 to 32
+   0x100   LANE_MAP0-15  RW*     identity    Word w, byte j, bits [5:0]: lane that feeds
+                                             channel 4w + j; reset value is lane c for
+                                             channel c
+   ======  ============  ======  ==========  ====================================================
+
+5.3.1 Counters
+~~~~~~~~~~~~~~
+
+LINE_COUNT counts descriptor events with cause NONE and DROP_COUNT those with
+any other cause, one cycle after the event. A write loads the counter, and an
+event in the cycle of the write is not counted.
+
+5.3.2 Events and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each event bit is set by hardware and cleared by writing 1. A bit set by
+hardware in the cycle in which software clears it stays set. The bits are listed
+below.
+
+.. table:: EVENTS bits
+
+   ======  =====================  ================================================
+   Bit     Name                   Set by
+   ======  =====================  ================================================
+   0       LINE_DONE              Descriptor of a complete line written
+   1-10    DROP_<cause>           Descriptor with drop cause n (1 SEQUENCE,
+                                  2 BUSY, 3 CONFIG, 4 OVERRUN, 5 WINDOW, 6 DELAY,
+                                  7 ADC, 8 OVERFLOW, 9 AXI, 10 COMPOUND)
+   11      DESC_ERROR             AXI error response on a descriptor write
+   12      EARLY_TRIGGER          Trigger accepted earlier than the firing-interval
+                                  rule, or a descriptor carrying that flag
+   13      TRIGGER_LOST           Trigger that got no descriptor (sequencer
+                                  section 5)
+   14      OVERRANGE              Descriptor with the overrange flag
+   15      FILTER_SATURATED       Descriptor with the filter saturation flag
+   16      COMPOUND_SATURATED     Descriptor with the compounding saturation flag
+   17      SWAP_DONE              A table swap took effect
+   ======  =====================  ================================================
+
+The interrupt output is high while any bit of IRQ_PENDING is set. It follows
+EVENTS and IRQ_ENABLE with one cycle of delay.
+
+5.4 Tables
+----------
+
+Table contents are not reset and must be written before a line uses them. Reads
+of every table are allowed in both banks.
+
+5.4.1 Line table
+~~~~~~~~~~~~~~~~
+
+An entry is 128 bytes, 16 words of 64 bits. Word w of entry i in bank b is at
+0x10000 + b*0x8000 + i*128 + 8w (bits 31:0) and the next address (bits 63:32).
+The fields are listed below. Signed fields are two's complement.
+
+.. table:: Line-table entry
+
+   ======  =======  ====================================================================
+   Word    Bits     Field
+   ======  =======  ====================================================================
+   0       0        valid
+   0       8:1      tx_desc, the transmit descriptor the entry expects
+   0       10:9     tx_model (0 focused, 1 plane wave, 2 diverging wave, 3 reserved)
+   0       12:11    beams_minus_one
+   0       16:13    decim_minus_one (R - 1)
+   0       17       out_mode (0 beams, 1 channel-data tap)
+   0       21:18    comp_members_minus_one (0 for an uncompounded line)
+   0       25:22    comp_member
+   0       33:26    comp_weight
+   0       49:34    length, output samples
+   0       63:50    depth_step, Q0.14 (0x2000 is one half)
+   1       15:0     start_sample
+   1       23:16    aperture_start
+   1       31:24    f_number
+   1       43:32    accept_cos
+   2       8t+5:8t  tap channel t, t = 0 to 3
+   2       55:32    tx_offset, signed, 1/256 sample
+   3       24:0     transmit direction sin, signed Q1.23
+   3       56:32    transmit direction cos, signed Q1.23
+   4       23:0     transmit source x, signed, 1/64 um
+   4       55:32    transmit source z, signed, 1/64 um
+   5+2b    23:0     beam b origin x, signed, 1/64 um
+   5+2b    25:24    beam b NCO profile
+   5+2b    55:32    beam b origin z, signed, 1/64 um
+   6+2b    24:0     beam b direction sin, signed Q1.23
+   6+2b    56:32    beam b direction cos, signed Q1.23
+   ======  =======  ====================================================================
+
+Words 13 to 15 and unlisted bits are stored and read back but not used. The
+line table of each bank is held in one 4,096 x 64 single-port memory (two
+2,048 x 64 macros).
+
+5.4.2 Geometry table
+~~~~~~~~~~~~~~~~~~~~
+
+The geometry bank holds the scale factor and one 16-byte record per element,
+as the following table shows. Writes ignore the bits outside each field, and
+reads return x and z sign-extended to 32 bits.
+
+.. table:: Geometry bank layout, offsets from 0x20000 + b*0x1000
+
+   ==================  ======================================================
+   Offset              Field
+   ==================  ======================================================
+   0x000               scale, fs/c, unsigned, 36 fractional bits
+   0x010 + 16e + 0x0   element e x, [23:0] signed, 1/64 um
+   0x010 + 16e + 0x4   element e z, [23:0] signed, 1/64 um
+   0x010 + 16e + 0x8   element e normal, [31:16] cos and [15:0] sin, Q1.14
+   0x010 + 16e + 0xC   element e dead, [0]
+   ==================  ======================================================
+
+Elements 0 to 191 exist. Offsets 0x004 to 0x00C and from 0xC10 up are
+unmapped. Positions and dead flags of both banks share one 512 x 64 memory and
+normals one 1,024 x 32 memory, so a register access to either bank waits while
+the delay engine reads geometry.
+
+5.4.3 Apodization window
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Entry i (0 to 127) of bank b is at 0x22000 + b*0x200 + 4i, bits 11:0,
+unsigned. The window is held in flops.
+
+5.4.4 Filter table
+~~~~~~~~~~~~~~~~~~
+
+The filter bank is held in flops with the layout below. Reads return the FIR
+coefficients and NCO slopes sign-extended to 32 bits.
+
+.. table:: Filter bank layout, offsets from 0x24000 + b*0x800
+
+   ===================================  ==================================================
+   Offset                               Field
+   ===================================  ==================================================
+   0x000 + 4k, k = 0 to 31              FIR coefficient k, [17:0] signed
+   0x080 + 4i, i = 0 to 63              gain table entry i, [15:0] unsigned
+   0x180                                gain_shift, [4:0]
+   0x200 + 0x80p + 0x10s + 0x0          NCO profile p segment s start_sample, [15:0]
+   0x200 + 0x80p + 0x10s + 0x4          NCO profile p segment s freq, [23:0]
+   0x200 + 0x80p + 0x10s + 0x8          NCO profile p segment s slope, [23:0] signed
+   ===================================  ==================================================
+
+Offsets 0x184 to 0x1FC, 0x200 + 0x80p + 0x10s + 0xC and 0x400 to 0x7FC are
+unmapped.
+
+5.4.5 Hardware read ports
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The line-table memories serve three readers in fixed priority: the sequencer
+(word 0 of the walk entry, both banks at once), the delay engine, then APB. The
+geometry memories serve the delay engine before APB. The delay engine's
+requests are granted in the cycle they are made unless the sequencer holds the
+line table. Line-table words reach the delay engine from a register, two
+cycles after the grant and marked by rvalid, so that the macro's late read data
+never feeds logic outside the register file. Geometry data and the sequencer's
+word 0 are valid one cycle after the grant.
+
+5.5 Banks
+---------
+
+5.5.1 Active and shadow banks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every table has two banks. The active bank is the one the sequencer captures
+for new lines. All tables start with bank 0 active. Software writes the other
+(shadow) bank and requests a swap through SWAP.
+
+5.5.2 Swap timing
+~~~~~~~~~~~~~~~~~
+
+While CTRL.ENABLE is 0 a requested swap takes effect at once, and clearing
+ENABLE applies every pending swap. While ENABLE is 1 a request stays pending
+until the sequencer decides a trigger (accepted line, drop token or BUSY
+reject) at a boundary, and the swap applies to that trigger and all later ones:
+
+* A line-boundary swap takes effect at an entry that is uncompounded or the
+  first member of its group (comp_members_minus_one = 0 or comp_member = 0),
+  judged on word 0 of the walk entry in the line-table bank that is active when
+  the trigger is decided. All members of a group therefore use one set of
+  banks.
+* A frame-boundary swap takes effect at a trigger decided at walk position 0.
+
+SWAP reads back the pending requests. EVENTS.SWAP_DONE is set whenever a swap
+takes effect.
+
+5.5.3 Banks in use and write protection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A bank is in use while any line tag whose context captured it is allocated.
+Tags are released by the DMA after the final descriptor and by the compounding
+accumulator for swallowed members, so a compounding group holds its banks until
+its one descriptor is written or the group is abandoned. BANKS shows the banks
+in use, two cycles behind the tag state. A write to a table bank is refused
+with PSLVERR (case E6) when the bank is active, when it is in use, or when it is
+the shadow bank of a table with a swap pending. The last rule keeps the shadow
+bank unchanged between the request and the first line that captures it.
+
+5.6 Outcomes of requests that meet
+----------------------------------
+
+The outcomes below hold wherever two requests meet on one register or table.
+
+.. table:: Defined outcomes
+
+   ==================================================  =========================================
+   Requests                                            Outcome
+   ==================================================  =========================================
+   Swap request for a table with a swap pending        PSLVERR, no request of that write is taken
+   Two writes to one table entry or register           Applied in APB order, the last one wins
+   Hardware sets an event bit as software clears it    The bit stays set
+   Descriptor count as software writes the counter     The written value is kept
+   WALK_POS or FRAME_LEN write while enabled           PSLVERR, nothing changes
+   Register read of a line-table word that the         The read waits, then returns the stored
+   sequencer or delay engine is reading                word
+   Table write and a hardware read of the same bank    Cannot happen: the bank is active or in
+                                                       use, so the write gets PSLVERR
+   ==================================================  =========================================
+
+6. Scan sequencer and line contexts
+===================================
+
+6.1 Trigger intake
+------------------
+
+A trigger is a one-cycle pulse of i_tx_trigger with the transmit descriptor
+index on i_tx_desc. Triggers while CTRL.ENABLE is 0 are ignored and produce no
+descriptor. A trigger taken while enabled is stamped with i_sample_count and
+i_gap_count of that cycle and placed in a four-entry intake queue. It is
+decided even if the block is disabled before its turn.
+
+The sequencer keeps word 0 of the walk entry of both line-table banks
+prefetched, so a trigger is decided in the cycle after it arrives when the
+intake is empty. After each decision, line-table write or WALK_POS write the
+prefetch takes two cycles, so triggers must be at least three cycles apart on
+average and no more than four may wait at once. A trigger that finds the intake
+full is lost (section 5).
+
+6.2 Walk and decision
+---------------------
+
+The walk position p starts at 0 after reset and can be written through
+WALK_POS while the block is disabled. FRAME_LEN entries form a frame. For every
+trigger the sequencer first fixes the bank set (section 6), then reads word 0 of
+entry p (W) and of entry 0 (Z) from the line-table bank of that set and checks
+the rules below in order. The first rule that applies gives the outcome.
+
+.. table:: Decision rules
+
+   ====  =====================================================  ===========  ======  ===========
+   Rule  Condition                                              Outcome      Index   Walk after
+   ====  =====================================================  ===========  ======  ===========
+   1     p != 0, trigger = Z.tx_desc, W.tx_desc != Z.tx_desc    Restart, Z   0       next(0)
+                                                                checked as
+                                                                in rule 4
+   2     trigger != W.tx_desc                                   SEQUENCE     p       next(p)
+                                                                token
+   3     p != 0 and W.tx_desc = Z.tx_desc                       CONFIG       p       next(p)
+                                                                token
+   4     W fails a check of table 3                             CONFIG       p       next(p)
+                                                                token
+   5     otherwise                                              Line         p       next(p)
+   ====  =====================================================  ===========  ======  ===========
+
+next(i) is 0 when i + 1 >= FRAME_LEN and i + 1 otherwise, so a walk position
+written beyond the frame returns to 0 after one trigger. The descriptor
+comparisons use the tx_desc field whether or not the entry is valid. Rule 3
+keeps the walk in step when entry 0's descriptor recurs later in the frame,
+because otherwise every such trigger would restart the walk. One missed or one
+extra trigger costs at most one frame of SEQUENCE tokens before rule 1 brings
+the walk back to entry 0.
+
+6.3 Configuration checks
+------------------------
+
+An entry that meets any condition below is a CONFIG drop.
+
+.. table:: CONFIG conditions, on word 0 of the entry
+
+   ===========================================================  ===========================
+   Condition                                                    Applies to
+   ===========================================================  ===========================
+   valid = 0                                                    every line
+   tx_model = 3                                                 every line
+   tx_model != 0 in a build without HAS_WAVE_TX                 every line
+   out_mode = tap in a build without HAS_TAP                    every line
+   comp_members_minus_one != 0 in a build without HAS_COMPOUND  every line
+   length = 0                                                   every line
+   beams_minus_one >= 2 and decim_minus_one = 0                 beam lines
+   comp_members_minus_one != 0 and length > 4096 R              beam lines
+   depth_step < 0x2000                                          beam lines
+   ===========================================================  ===========================
+
+R is decim_minus_one + 1. A compounded beam line has ceil(length / R)
+decimated samples, so the limit allows exactly 4,096.
+
+6.4 Firing queue, tags and tokens
+---------------------------------
+
+A line and a drop token each take a line tag and an entry of the four-entry
+firing queue, so tokens keep firing order. On acceptance the sequencer
+allocates the tag offered by the context store, writes the context and pushes
+the request. The context holds seq, index (the entry used, 0 after a restart),
+the received tx_desc, the trigger timestamp, the captured banks, the cause
+(NONE, SEQUENCE or CONFIG), the ADC gap count of the trigger cycle and the BUSY
+run of section 5. The request carries the same tag, index, banks, timestamp and
+gap count, and token = 1 when the cause is not NONE. ctx.seq starts at 0 after
+reset and counts lines and tokens in firing order, modulo 2^16. The queue head
+is held stable while i_req_ready is low.
+
+6.5 BUSY runs and lost triggers
+-------------------------------
+
+A trigger that finds the firing queue full or no free tag is rejected as BUSY.
+It takes no tag and writes nothing to the queue, but the walk advances and
+swaps apply as for any other decision. The rejection is counted in the context
+of the newest line or token still in the firing queue: rejects counts the run
+(saturating at 255), and reject_timestamp and reject_index hold the timestamp and
+table index of the first trigger of the run. The DMA writes one BUSY drop
+descriptor for the run right after that line's descriptor. A run stops growing
+when a newer line is queued or the line leaves the queue.
+
+A trigger is lost, with no descriptor, when it finds the intake queue full or
+when it is rejected as BUSY while the firing queue is empty (all 16 tags held by
+lines past the queue). Both set EVENTS.TRIGGER_LOST and fail an assertion in
+simulation. Neither occurs with triggers spaced by the firing-interval rule.
+
+6.6 Banks of a line
+-------------------
+
+The bank set is fixed when the trigger is decided. Each table uses its active
+bank, or the other bank when a pending swap of that table applies to this
+trigger (registers section 5.2). The captured set goes into the context and the
+request, and the line uses it from then on. Its tag keeps those banks in use
+until it is released.
+
+6.7 Early triggers
+------------------
+
+Let T be the timestamp and L the length of the last trigger accepted as a
+line. A trigger that is accepted as a line with timestamp t is early when
+(t - T) mod 2^32 < L + 16. It is still accepted. The sequencer sets
+EVENTS.EARLY_TRIGGER and sends one line event with flags.early_trigger for the
+new tag in the cycle after the allocation. Tokens and BUSY rejects are not
+checked and do not move T.
+
+6.8 Line context store
+----------------------
+
+The store has 16 tags. The offered free tag is the lowest-numbered free one. A
+tag is allocated on i_alloc, which writes the whole context and sets the status
+to cause = ctx.cause, flags = 0 and overrange count = 0. While i_alloc is low the
+reject fields of i_alloc_ctx (rejects, reject_timestamp, reject_index) are
+copied every cycle into the context of the most recently allocated tag as long
+as that tag is allocated. This is how a BUSY run reaches the context.
+
+Settings from the delay engine (i_cfg_we) are written to the tag given. Line
+events update the status of their tag in the cycle after they arrive. The first
+cause other than NONE wins (among events of one cycle, the lowest source
+index), the flags are ORed, and the overrange counts of all events are added to
+the stored count, saturating at 65,535. Releases free their tags in the cycle
+after they arrive. The outputs o_line_ctx, o_line_cfg and o_line_status are
+registers indexed by tag, and their contents are defined only while the tag is
+allocated.
+
+Assertions check that no event, settings write or release targets a free tag,
+that one tag is not released twice in a cycle and that no allocation is made
+without a free tag.
+
+7. Output DMA
+=============
+
+The output DMA writes every line that leaves the beamformer into one slot of a
+frame ring in memory, and writes one 16-byte descriptor per slot into a
+descriptor ring. It is an AXI4 write master with a 128-bit data bus. Every line
+and every drop token gets a descriptor in firing order, and a line is marked
+complete only when all of its data has been acknowledged by the memory.
+
+7.1 Frame ring and descriptor ring
+----------------------------------
+
+7.1.1 Ring settings
+~~~~~~~~~~~~~~~~~~~
+
+The rings are set by four registers, listed below. They must be written only
+while the block is disabled.
+
+==================  ============================================================
+Setting             Use
+==================  ============================================================
+``ring_base``       Byte address of slot 0. Bits 7:0 are ignored (256-byte
+                    alignment).
+``slot_stride``     Bytes from one slot to the next. Bits 7:0 are ignored.
+``slot_count``      Number of slots, and of descriptor entries. 0 acts as 1.
+``desc_base``       Byte address of descriptor entry 0. Bits 3:0 are ignored.
+==================  ============================================================
+
+7.1.2 Descriptor numbers and slots
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The DMA numbers its descriptors 0, 1, 2 and so on in the order in which it
+writes them. Descriptor n carries the sequence number n (32 bits, wrapping) and
+uses slot s = n mod ``slot_count``. Its descriptor entry is at
+``desc_base + 16 s`` and its line data starts at ``ring_base + s *
+slot_stride``. Every line, every drop token and every BUSY descriptor takes a
+number and a slot, so software sees consecutive sequence numbers. Numbering
+returns to 0 (slot 0) with the first line that reaches the DMA after
+``enable`` rises, and after reset. Lines still in the DMA when ``enable`` rises
+keep their old numbers, so the block should be enabled again only after every
+descriptor of the previous run has been written.
+
+The ring is overwritten in order, so entry s holds the newest descriptor of the
+slot and its sequence number tells software which line is current.
+
+7.2 Descriptor
+--------------
+
+7.2.1 Format
+~~~~~~~~~~~~
+
+A descriptor is one 128-bit AXI beat, written with all byte strobes, so it
+changes in memory as a whole. Bit 0 is bit 0 of the byte at the lowest
+address. The fields are listed below.
+
+==========  =====================  =============================================
+Bits        Field                  Content
+==========  =====================  =============================================
+31:0        ``seq``                Descriptor sequence number (section 1.2)
+63:32       ``timestamp``          Trigger timestamp of the line. BUSY: the
+                                   timestamp of the first rejected trigger
+79:64       ``samples``            Output samples the DMA received for the line
+                                   (0 in an in-progress descriptor, a token and
+                                   a BUSY descriptor)
+95:80       ``overrange_count``    Overrange count of the line. BUSY: the number
+                                   of rejected triggers in the run (1 to 255)
+103:96      ``index``              Line-table index. BUSY: index of the entry
+                                   the first rejected trigger would have used
+105:104     ``state``              0 never written, 1 in progress, 2 complete,
+                                   3 dropped
+109:106     ``cause``              Drop cause (``drop_cause_e``), 0 unless
+                                   dropped
+113:110     ``flags``              ``line_flags_t``: 110 early trigger, 111
+                                   overrange, 112 compounding saturated, 113
+                                   filter saturated
+117:114     ``members_minus_one``  Member firings of a compounding group minus
+                                   one (0 for a token and a BUSY descriptor)
+119:118     ``beams_minus_one``    Beams in the slot minus one (0 for a token
+                                   and a BUSY descriptor)
+120         ``out_mode``           0 beam line, 1 tap line
+127:121     reserved               0
+==========  =====================  =============================================
+
+7.2.2 Descriptor states and write order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A line that carries data produces two writes to its descriptor entry. The
+in-progress descriptor (state 1, new sequence number, timestamp, index and the
+line's beam count, mode and member count, zero counts and flags) is written
+first, and no data burst of the line is issued before its write response has
+been received. The final descriptor (state 2 or 3, with the sample count,
+overrange count, flags and cause) is issued only after every data burst of the
+line has received its write response. It is issued as soon as that holds and
+does not hold back the next line, whose in-progress descriptor and data may go
+out while the previous line waits for responses.
+
+An in-progress descriptor is not issued before the final descriptor that last
+used the same entry (descriptor n - ``slot_count``) has been issued, so with a
+short ring the next line waits for the previous occupant of its slot. Both use
+one AXI ID, so they reach memory in that order.
+
+A drop token produces only its final descriptor (state 3) and no slot data.
+After the final descriptor of a line whose context shows a run of triggers
+rejected as BUSY (``rejects`` not 0), the DMA writes one BUSY descriptor (state
+3, cause BUSY) with the next sequence number. Final descriptors, tokens and
+BUSY descriptors are written in descriptor order.
+
+Together these rules mean that a slot is written only while its entry shows an
+in-progress descriptor of the line that owns the slot, and that a descriptor
+in state 2 always describes a whole line.
+
+7.3 Slot data
+-------------
+
+A line's data is a stream of 32-bit lanes packed into 128-bit words, lane 0 in
+bits 31:0. The last word of a line is padded with zero lanes, so a line of N
+samples with L lanes per sample fills ceil(N L / 4) words (16 N L bytes
+rounded up to a multiple of 16) from the start of its slot. The lanes per
+sample are listed below.
+
+======  =====  ==============================================================
+Line    L      Lanes of sample k, in order
+======  =====  ==============================================================
+Beam    B      One lane per beam 0 to B-1 (B = 1 to 4): I in bits 15:0, Q in
+               bits 31:16, both signed 16-bit
+Tap     2      Channels 0 and 1, then 2 and 3, each 16 bits with the lower
+               channel in bits 15:0
+======  =====  ==============================================================
+
+Lanes follow each other across word boundaries, so with three beams a sample
+can straddle two words. A tap sample is the delay-buffer sample of the channel:
+bits 14:0 hold the conditioned sample in two's complement and bit 15 its
+overrange flag. The channel order is that of the line's ``tap_channels``.
+
+A slot must be at least as large as the longest line written to it. A line
+whose data would pass the end of its slot is dropped with cause OVERFLOW before
+the first word that does not fit.
+
+7.4 AXI write transactions
+--------------------------
+
+The DMA issues two kinds of write transactions, listed below. Both use AWID 0,
+AWSIZE 4 (16 bytes), AWBURST INCR, AWLOCK 0, AWCACHE 0b0010 (non-bufferable,
+so a response means the data has reached its destination), AWPROT 0 and
+AWQOS 0, with every WSTRB bit set.
+
+================  ==========  ==================================================
+Transaction       AWLEN       Address
+================  ==========  ==================================================
+Descriptor        0           ``desc_base + 16 s``
+Data burst        0 to 15     ``slot start + 256 j`` for the j-th burst of the
+                              line
+================  ==========  ==================================================
+
+Data bursts carry 16 words except the last burst of a line, which carries the
+remaining 1 to 16 words. A burst is aligned to 256 bytes and never crosses a
+4 KB boundary. A burst is issued once 16 words of the line are buffered, or at
+the line's end, so data of a long line flows while the line is still arriving.
+At most eight transactions are outstanding (address issued, response not yet
+received). Write data follows the order of the addresses and may be presented
+before its address. BREADY is high from the first cycle after reset. Write
+responses are expected in issue order, since all transactions use one ID. An
+OKAY or EXOKAY response is a success, SLVERR or DECERR an error.
+
+The output FIFO holds 256 words. Four beams at decimation 2, two beams at
+decimation 1 and a tap line each need one word every two cycles.
+
+7.5 Drops and errors
+--------------------
+
+Every drop and error that the DMA handles has the outcome listed below. When a
+line is dropped, its data bursts already issued complete, the rest of its
+buffered words and its remaining samples are discarded, and its final
+descriptor is written in state 3 with the cause. Slot data already written
+stays in memory under that descriptor.
+
+======================  ========================================================
+Condition               Outcome
+======================  ========================================================
+Upstream drop           The line status shows a cause at some sample. That
+                        sample and the rest are discarded, and the final
+                        descriptor carries that cause. The DMA sends no event.
+Drop token              Final descriptor only, with the cause from the line
+                        context. It takes a descriptor number and a slot and
+                        writes no data.
+FIFO full               A word of the line finds the 256-word FIFO full. The
+                        line is dropped with cause OVERFLOW and one OVERFLOW
+                        event.
+Slot end                A word of the line would pass the end of its slot.
+                        Same outcome as a full FIFO.
+Data error              Error response on a data burst. The line is dropped
+                        with cause AXI and one AXI event.
+In-progress error       Error response on the in-progress descriptor. No data
+                        is written for the line, its samples are discarded and
+                        its final descriptor carries cause AXI, with one AXI
+                        event.
+Descriptor error        Error response on a final or BUSY descriptor. The
+                        descriptor event has ``desc_error`` set and nothing
+                        else changes.
+BUSY run                The line context shows ``rejects`` not 0. One extra
+                        BUSY descriptor follows the line's own descriptor.
+======================  ========================================================
+
+The cause written in a final descriptor is the cause in the line status at the
+time the descriptor is built if there is one, and otherwise the DMA's own
+OVERFLOW or AXI cause. A token always shows the cause in its context.
+
+7.6 Status outputs
+------------------
+
+The DMA reports to the context store and the status registers on the outputs
+listed below.
+
+=======================  ===============================================================
+Output                   Meaning
+=======================  ===============================================================
+``o_event``              One ``line_event_t`` per line dropped by the DMA (cause
+                         OVERFLOW or AXI, flags and count 0), sent before the line's
+                         final descriptor is issued
+``o_desc_event``         One pulse per final or BUSY descriptor whose write response
+                         has been received: the cause written (BUSY for a BUSY
+                         descriptor, 0 for a complete line), ``desc_error`` for an
+                         error response, and the line flags
+``o_release_valid/tag``  Releases the line's tag with the last descriptor of the tag
+                         (the BUSY descriptor when there is one)
+=======================  ===============================================================
+
+8. Errors and drops
+===================
+
+Every error has one defined outcome. A dropped line still yields its
+descriptor in firing order, with the drop flag and the cause code of the
+table below. A line keeps the first cause that is reported for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 12 43
+
+   * - Condition
+     - Cause code
+     - Outcome
+   * - Transmit descriptor index differs from the walk's entry
+     - 1 SEQUENCE
+     - Drop token, the walk advances (section 6)
+   * - Trigger while the firing queue is full
+     - 2 BUSY
+     - Counted into the run's BUSY descriptor (section 4.3)
+   * - Entry invalid, asks for a removed option, more than two beams at
+       R = 1, a compounded line longer than 4,096 decimated samples, a depth
+       step below 1/2, or an entry other than 0 that expects entry 0's
+       descriptor
+     - 3 CONFIG
+     - Drop token
+   * - Sample of a weighted pair overwritten in the ring
+     - 4 OVERRUN
+     - Line dropped
+   * - Weighted pair's pointer more than 15 samples above its window base
+     - 5 WINDOW
+     - Line dropped, the index is clamped and never wraps
+   * - Weighted pair's delay fraction below -1 sample
+     - 6 DELAY
+     - Line dropped
+   * - ``i_adc_valid`` low between the line's trigger and its last output
+       sample at the front
+     - 7 ADC
+     - Line dropped
+   * - Output FIFO full
+     - 8 OVERFLOW
+     - Line dropped
+   * - AXI error response on the line's data or on its in-progress
+       descriptor
+     - 9 AXI
+     - Line dropped, no further data of the line is sent
+   * - Member of a compounding group dropped or missing
+     - 10 COMPOUND
+     - Group dropped
+   * - AXI error response on a final descriptor
+     - none
+     - Status bit and interrupt only
+   * - Trigger earlier than the firing-interval rule
+     - none
+     - Status bit and line flag, firing accepted
+   * - Overrange sample on a weighted pair
+     - none
+     - Flag and count in the descriptor, line kept
+   * - Saturation in the filter or the accumulator
+     - none
+     - Flag in the descriptor, line kept
+
+Section 5.6 gives the outcome wherever two register or table requests meet,
+and section 4.3 the outcome of triggers that meet a full firing queue.
+
+A pair with zero weight in both the current and the next aperture zone never
+raises OVERRUN, WINDOW or DELAY. Its index is clamped.

@@ -1,0 +1,364 @@
+=====================================
+Mindanao-BF Microarchitecture
+=====================================
+
+1. Design
+=========
+
+The block is divided into the units below. Each is one module with the
+``mbf_`` prefix, and ``mbf_top`` connects them by name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Module
+     - Unit
+     - Function
+   * - ``mbf_regs``
+     - Registers and tables
+     - APB4 slave, control and status, interrupt, both banks of the line,
+       geometry, apodization and filter tables, bank tracking
+   * - ``mbf_seq``
+     - Scan sequencer
+     - Trigger intake, line-table walk, configuration checks, firing queue,
+       drop tokens, BUSY runs
+   * - ``mbf_lctx``
+     - Line context store
+     - Sixteen line tags with the context, settings and status of every line
+       in flight
+   * - ``mbf_cond``
+     - Channel conditioning
+     - Lane map, dead-channel mask, DC high-pass, time base, gap count
+   * - ``mbf_dbuf``
+     - Channel delay buffer
+     - 2,048-sample ring per channel, 16-sample window, four beam read ports,
+       tap read, readiness and window, overrun and ADC errors
+   * - ``mbf_delay``
+     - Focusing delay engine
+     - Line setup, exact receive tracking, transmit models, pointer and
+       fraction of every channel and beam
+   * - ``mbf_apod``
+     - Aperture and apodization
+     - Zone-based dynamic aperture, window weight, dead elements
+   * - ``mbf_rot``
+     - Phase-rotation weighting
+     - NCO per beam, CORDIC rotation of the weighted sample
+   * - ``mbf_sum``
+     - Beam summation tree
+     - 64-to-1 adder trees for I and Q of every beam
+   * - ``mbf_bfilt``
+     - Beam filter
+     - CIC decimator, shared 32-tap FIR, gain versus depth
+   * - ``mbf_comp``
+     - Compounding accumulator
+     - Coherent sum of up to 16 firings per line
+   * - ``mbf_tap_delay``
+     - Tap delay
+     - Gives the tap path the latency of the beam path
+   * - ``mbf_dma``
+     - Output DMA
+     - Output FIFO, AXI4 bursts, frame ring, descriptors, drops
+
+2. Conventions between units
+============================
+
+2.1 Front pipeline
+------------------
+
+Stage F0 is the output sample k of the running line. The delay engine drives
+the pointer and the signed fraction of every channel and beam, the depth
+index start_sample + k and the line markers (start, last, token and tag). The
+aperture engine drives the weights and the active flags of the same sample,
+and the delay buffer says whether every active channel has its sample in its
+window. The front advances when all three agree::
+
+   advance = front_valid & dbuf_ready & apod_ready
+
+Every F0 register of the delay, aperture, delay-buffer and rotation units moves
+only on ``advance``, so the front stalls as a whole. On ``advance`` the delay
+buffer registers the selected samples into stage F1, and the rotation unit
+registers the fraction, weight and depth of the same sample. From F1 on, every
+unit is a valid-qualified pipeline of fixed latency without back-pressure.
+
+A drop token is one F0 beat with the start, last and token markers set and no
+data. The delay buffer and the aperture engine are ready for it at once, and
+it passes every later stage with the latency of a sample, so it reaches the
+DMA in firing order.
+
+2.2 Line setup
+--------------
+
+The delay engine sets up the next line while the current one runs and
+broadcasts the setup: the decoded line-table entry with the line's tag and
+table banks, then one record per channel with the element from the geometry
+table and its position scaled to sample-distance units, then a done pulse.
+The aperture engine and the rotation unit keep the broadcast in shadow state
+and switch to it on the F0 beat that carries the new line's start marker.
+
+2.3 Line context store
+----------------------
+
+Every line in flight holds one of sixteen tags from trigger acceptance until
+the DMA has written its final descriptor, or until the compounding
+accumulator has absorbed it as a group member. The store holds the context
+fixed at the trigger (sequence number, table index, timestamp, banks, token
+cause, BUSY run), the back-end settings written at setup, and the status
+collected on the way (first drop cause, flags, overrange count). Units report
+a drop or a flag as one event for the line's tag. The first drop cause stands.
+
+2.4 Back-end latency
+--------------------
+
+The latencies below are fixed. The tap path is delayed by the sum of the
+back-end latencies, so a tap line cannot overtake the beam line ahead of it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Latency, cycles
+     - Package constant
+   * - Rotation, F1 to products
+     - see section 6 of the datapath document
+     - ``ROT_LATENCY``
+   * - Summation
+     - see section 7 of the datapath document
+     - ``SUM_LATENCY``
+   * - Beam filter
+     - 14
+     - ``BFILT_LATENCY``
+   * - Compounding accumulator
+     - 4
+     - ``COMP_LATENCY``
+
+3. Channel conditioning
+=======================
+
+3.1 Time base
+-------------
+
+The conditioning unit owns the sample counter and the gap counter that the
+rest of the block uses. Both are reset to 0 and wrap. Their behavior is
+given in the table below.
+
+==================  ==========================================================
+Output              Behavior
+==================  ==========================================================
+o_sample_count      Number of cycles with ``i_adc_valid`` high since reset,
+                    not counting the current cycle. In a valid cycle it is
+                    the index of the sample at the ports.
+o_gap_count         Number of gaps since reset, 8 bits. A gap is a run of one
+                    or more cycles with ``i_adc_valid`` low that follows a
+                    valid sample. The count rises by one in the cycle after
+                    the first low cycle of the run. Low cycles before the
+                    first valid sample after reset are no gap.
+==================  ==========================================================
+
+3.2 Sample stream
+-----------------
+
+``o_valid`` follows ``i_adc_valid`` by exactly three cycles, with
+``o_index`` equal to ``o_sample_count`` of the input cycle and
+``o_samples[c]`` in channel order. Consecutive output samples therefore carry
+consecutive indices. ``i_hp_bypass``, ``i_hp_shift``, ``i_lane_map`` and
+``i_dead_channels`` are static and may change only while the block is
+disabled. A change while samples flow takes effect from stage 2 or 3 of the
+pipeline on the sample in flight.
+
+4. Channel delay buffer
+=======================
+
+4.1 Front handshake
+-------------------
+
+``o_ready`` is combinational from the F0 inputs and the buffer state. It is
+always high for a token beat. For a line beat it is low while the windows
+load after a line switch and while a needed pair (``i_active`` high, or beam 0
+of a tap channel on a tap line) has its sample outside the ring or not yet
+loaded. It does not depend on ``i_advance``. Once the word holding the last
+needed sample is complete at the input, ``o_ready`` rises within 24 cycles,
+except during a line switch, which costs the front at most 10 cycles (section
+5 of the datapath).
+
+The pointers of all four beams set the window base of a channel, also those
+of beams that the line does not use. The delay engine must keep the pointers
+of unused beams within 15 samples of the used ones (a copy of beam 0 does),
+or the used beams will see window errors.
+
+4.2 F1 output
+-------------
+
+Every beat taken at F0 appears at F1 one cycle later, as listed below.
+
+=====================  ====================================================
+Beat                   F1 output
+=====================  ====================================================
+Beam line beat         ``o_valid`` high, ``o_marker``, ``o_sample`` for all
+                       256 pairs
+Tap line beat          ``o_tap_valid`` high, ``o_tap_marker``,
+                       ``o_tap_samples``; ``o_valid`` low
+Token beat             ``o_valid`` high with the token marker, whatever
+                       ``i_line_tap`` says; ``o_sample`` undefined
+=====================  ====================================================
+
+``o_valid`` and ``o_tap_valid`` are single-cycle pulses and never high
+together. Sample outputs hold between beats.
+
+4.3 Reset
+---------
+
+A reset empties the ring and the windows and drops any event in flight. The
+first line after reset is served from samples that arrive after reset, and a
+line that needs older samples is dropped with DROP_OVERRUN.
+
+4.4 Events
+----------
+
+The buffer sends at most one ``line_event_t`` per line, four cycles after
+the line's last beat is taken, with cause DROP_OVERRUN, DROP_WINDOW, DROP_ADC
+or DROP_NONE and the line's overrange count (section 6 of the datapath). A
+line without a cause and without overrange samples sends none. The rules
+that an overrun, window error or ADC drop follow are listed below.
+
+==============  ==============================================================
+Cause           Rule
+==============  ==============================================================
+DROP_OVERRUN    A needed sample was read after the ring had moved more than
+                2,048 samples past its word, or lies before the first word
+                written after a reset. Never with a lag of 2,040 samples or
+                less at the beat, when no reset came in between.
+DROP_WINDOW     A needed pair's pointer is more than 15 above the channel's
+                window base. The sample is taken at base + 15, never wrapped.
+DROP_ADC        ``i_gap_count`` at the line's last beat differs from
+                ``i_line_gaps``.
+==============  ==============================================================
+
+5. Focusing delay engine
+========================
+
+The delay engine takes one request from the firing-queue head at a time into
+its shadow line. o_req_ready is high only while the shadow line is free, and
+it is driven by a register, so it is low during reset and rises one cycle
+after the release of reset. The shadow line becomes free when the previous shadow line's start beat is taken at F0
+(o_front_valid, o_front_marker.start and i_advance high), so the setup
+broadcast of a line never overlaps the switch of the line before it. A token
+request needs no setup and produces one F0 beat with start, last and token
+set, in request order. It makes no setup broadcast, no o_cfg write and no
+o_next_valid.
+
+5.1 Setup broadcast
+-------------------
+
+The broadcast of a line happens in the order below.
+
+========================  =============================================================
+Signal                    Behavior
+========================  =============================================================
+o_setup_entry_valid       One cycle after the last line-table word, with o_setup_tag,
+                          o_setup_banks and o_setup_entry. o_cfg_we pulses in the same
+                          cycle with o_cfg_tag and o_cfg.
+o_setup_origin            Valid when o_setup_done pulses, and held until the next
+                          o_setup_entry_valid.
+o_setup_elem_valid        64 pulses, one per channel, in the order of the geometry
+                          reads, with o_setup_channel, o_setup_elem and o_setup_pos.
+o_setup_done              One pulse after the last channel. o_next_valid rises in the
+                          next cycle.
+========================  =============================================================
+
+o_setup_entry, o_setup_tag and o_setup_banks hold from o_setup_entry_valid
+until the next request is taken.
+
+5.2 Next line
+-------------
+
+o_next_valid is high from the end of a setup until the start beat of that
+line is taken at F0. While it is high, o_next_ts is the line's trigger
+timestamp and o_next_ptr[c][b] equals the o_ptr[c][b] of its first output
+sample, exactly.
+
+5.3 Delay error
+---------------
+
+A pair whose unclamped fraction is below -1 sample (f < -32) is a delay error
+when i_active[c][b] is high in the cycle the sample is taken at F0
+(o_front_valid and i_advance). The first such sample of a line sends one
+o_event with cause DROP_DELAY, the line's tag, no flags and a zero overrange
+count, one cycle after that sample. No further event is sent for the line.
+The datapath continues with o_frac = -32 on the pair. Tap lines and token
+beats raise no delay error.
+
+5.4 Saturation
+--------------
+
+o_frac is held at 63 when the pointer lags the delay by two samples or more,
+which a depth step that follows the fastest beam of the line never causes.
+The pointer is held at 0 for a negative delay and at 65535 above the pointer
+range. Neither case raises an event.
+
+5.5 Geometry scale
+------------------
+
+i_geo_scale is taken through a register, so a scale must be stable from one
+cycle before the constants of a line are computed until o_setup_done.
+
+6. Compounding accumulator
+==========================
+
+6.1 Groups
+----------
+
+A line is a member of a compounding group when it is a beam line
+(``out_mode = OUT_BEAM``) with ``comp_members_minus_one = G - 1 > 0``. Its
+``comp_member`` gives its place ``m`` in the group. A group is open from its
+first member until its last member arrives or it is abandoned. A line continues
+the open group only when it is the expected next member: the same ``G``,
+``length`` and ``decim_minus_one`` as member 0, and ``m`` one above the previous
+member. Members other than the last produce no beats. Each of their tags is
+released on ``o_release_*`` once the next member has been accumulated, or when
+the group ends, so the group always holds one tag.
+
+6.2 Outcomes
+------------
+
+A group ends in exactly one of the ways below. The drop is one
+``line_event_t`` with ``cause = DROP_COMPOUND``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - All members in order, none dropped
+     - The last member's line carries the sums, with a ``compound_saturated``
+       event on its tag if any clamp occurred.
+   * - A member dropped upstream (``line_status.cause != DROP_NONE``), or a
+       drop token in a member's place
+     - The last member's line carries zero data and a COMPOUND drop on its tag,
+       sent when its first beat enters.
+   * - A token in the last member's place
+     - The token passes, with a COMPOUND drop on its tag.
+   * - Another line arrives while the group is open (not the expected member,
+       a plain or tap line, or a different length)
+     - A drop token (start, last and token set) on the held tag is inserted one
+       cycle ahead of that line, with a COMPOUND drop on the held tag. The line
+       is then handled as if no group were open.
+   * - A member ``m > 0`` arrives with no open group
+     - It opens a group that is already dropped. If it is the last member, it
+       passes with zero data and a COMPOUND drop.
+
+A token that arrives while a group is open always counts as the expected member,
+because tokens carry no line settings. A token with no open group passes
+through. A drop of the last member that is already in its line status when its
+first beat enters also gives the COMPOUND event.
+
+6.3 Event and release timing
+----------------------------
+
+A COMPOUND event leaves on ``o_event`` in the cycle after the decision. With
+no other event queued, it leads the inserted token on ``o_valid`` by two cycles
+and the last beat of a dropped last member by at least three cycles. The inserted token has a line context whose cause is
+``DROP_NONE``, so its descriptor must take the cause from the line status.
+Events that meet in one cycle are queued (up to four) and leave one per cycle.
+At most one tag is released per cycle.
