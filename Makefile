@@ -22,7 +22,7 @@ LIST_min     = $(RTL_MIN)
 VERILATOR_LINT = verilator --lint-only -Wall --timescale 1ns/1ps lint/verilator.vlt
 SLANG_LINT     = slang --quiet --timescale 1ns/1ps -Wextra
 
-.PHONY: all ci lint test elab test-python accuracy mutants synth synth-unit tool-versions clean
+.PHONY: all ci lint test elab test-python accuracy throughput latency image mutants synth synth-unit tool-versions clean
 
 all: ci
 
@@ -62,6 +62,30 @@ accuracy:
 	SIM_CMD="$(SIM_CMD)" $(PYTHON) dv/run_tests.py --build $(BUILD)/accuracy \
 	  --seed $(SEED) --only '^delay_accuracy' --jobs $(JOBS)
 	@grep -h '^WORST' $(BUILD)/accuracy/*.log | sort -u
+
+# ----------------------------------------------------------------------------
+# Throughput, latency and image quality
+# ----------------------------------------------------------------------------
+IMAGE_SCENES = linear_2m5_points linear_2m5_cyst linear_7m5_points linear_7m5_cyst \
+               linear_12m_points linear_12m_cyst
+IMAGE_DIR    = $(abspath $(BUILD)/image)
+TOP_LIST     = dv/tb/top.f
+
+throughput latency:
+	SIM_CMD="$(SIM_CMD)" $(PYTHON) dv/run_tests.py --build $(BUILD)/$@ --seed $(SEED) \
+	  --only '^top_$@' --jobs $(JOBS); status=$$?; \
+	  grep -h '^MEASURE' $(BUILD)/$@/*.sim.log; exit $$status
+
+image: $(addprefix image-,$(IMAGE_SCENES))
+
+image-%:
+	@mkdir -p $(IMAGE_DIR)
+	cd dv/model && $(PYTHON) mbf_gen.py ../tests/cases/$*.json --out $(IMAGE_DIR)/$*
+	$(SIM_CMD) -f $(TOP_LIST) --top mbf_tb_top --seed $(SEED) +TEST=image_dump \
+	  +SCENE=$(IMAGE_DIR)/$* > $(IMAGE_DIR)/$*/sim.log 2>&1; status=$$?; \
+	  grep -q '^PASS image_dump' $(IMAGE_DIR)/$*/sim.log && test $$status -eq 0 \
+	  || { tail -5 $(IMAGE_DIR)/$*/sim.log; exit 1; }
+	cd dv/model && $(PYTHON) mbf_image.py $(IMAGE_DIR)/$* $(IMAGE_DIR)/$*/dump.txt
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults applied to copies of the RTL
