@@ -22,7 +22,7 @@ LIST_min     = $(RTL_MIN)
 VERILATOR_LINT = verilator --lint-only -Wall --timescale 1ns/1ps lint/verilator.vlt
 SLANG_LINT     = slang --quiet --timescale 1ns/1ps -Wextra
 
-.PHONY: all ci lint test elab test-python accuracy throughput latency image mutants synth synth-unit tool-versions clean
+.PHONY: all ci lint test elab test-python accuracy throughput latency image formal mutants synth synth-unit tool-versions clean
 
 all: ci
 
@@ -86,6 +86,17 @@ image-%:
 	  grep -q '^PASS image_dump' $(IMAGE_DIR)/$*/sim.log && test $$status -eq 0 \
 	  || { tail -5 $(IMAGE_DIR)/$*/sim.log; exit 1; }
 	cd dv/model && $(PYTHON) mbf_image.py $(IMAGE_DIR)/$* $(IMAGE_DIR)/$*/dump.txt
+
+# ----------------------------------------------------------------------------
+# Formal proofs
+# ----------------------------------------------------------------------------
+FORMAL_JOBS = $(notdir $(basename $(wildcard dv/formal/*/*.sby)))
+
+formal: $(addprefix formal-,$(FORMAL_JOBS))
+
+formal-%:
+	@mkdir -p $(BUILD)/formal
+	cd dv/formal/$* && TMPDIR=/tmp sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults applied to copies of the RTL

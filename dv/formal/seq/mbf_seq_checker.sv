@@ -1,0 +1,204 @@
+// ============================================================================
+// mbf_seq_checker.sv : sequencer queue properties for simulation
+// ============================================================================
+
+module mbf_seq_checker
+  import mbf_pkg::*;
+(
+    input logic                         i_clk,
+    input logic                         i_rst_n,
+    // Sequencer ports
+    input logic                         i_enable,
+    input logic                         i_tx_trigger,
+    input tx_desc_t                     i_tx_desc,
+    input timestamp_t                   i_sample_count,
+    input logic       [GAP_COUNT_W-1:0] i_gap_count,
+    input logic                         i_req_valid,
+    input line_req_t                    i_req,
+    input logic                         i_req_ready,
+    input logic                         i_free_valid,
+    input line_tag_t                    i_free_tag,
+    input logic                         i_alloc,
+    input line_ctx_t                    i_alloc_ctx,
+    input logic                         i_seq_lt_written,
+    input logic                         i_walk_we,
+    input logic                         i_trigger_lost,
+    input logic       [            2:0] i_queue_count,
+    // Decision strobe inside the sequencer
+    input logic                         i_decide,
+    // Request to follow, and high while the stimulus keeps the
+    // firing-interval rule
+    input logic                         i_track,
+    input logic                         i_spaced
+);
+
+  logic       [               2:0] intake_count;
+  tx_desc_t                        head_desc;
+  timestamp_t                      head_timestamp;
+  logic       [   GAP_COUNT_W-1:0] head_gaps;
+  logic       [               2:0] model_count;
+  line_req_t                       model_head;
+  logic                            model_pop;
+  logic       [REJECT_COUNT_W-1:0] rejects;
+  timestamp_t                      reject_timestamp;
+  logic                            lost;
+  seq_num_t                        accepted;
+
+  mbf_seq_shadow u_shadow (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_trigger         (i_tx_trigger && i_enable),
+      .i_tx_desc         (i_tx_desc),
+      .i_sample_count    (i_sample_count),
+      .i_gap_count       (i_gap_count),
+      .i_decide          (i_decide),
+      .i_alloc           (i_alloc),
+      .i_alloc_tag       (i_free_tag),
+      .i_alloc_ctx       (i_alloc_ctx),
+      .i_req_ready       (i_req_ready),
+      .o_intake_count    (intake_count),
+      .o_head_desc       (head_desc),
+      .o_head_timestamp  (head_timestamp),
+      .o_head_gaps       (head_gaps),
+      .o_queue_count     (model_count),
+      .o_queue_head      (model_head),
+      .o_queue_pop       (model_pop),
+      .o_rejects         (rejects),
+      .o_reject_timestamp(reject_timestamp),
+      .o_lost            (lost),
+      .o_accepted        (accepted)
+  );
+
+  // --------------------------------------------------------------------------
+  // Firing order
+  // --------------------------------------------------------------------------
+  property p_decide_has_trigger;
+    @(posedge i_clk) disable iff (!i_rst_n) i_decide |-> (intake_count != '0);
+  endproperty
+  a_decide_has_trigger :
+  assert property (p_decide_has_trigger);
+
+  property p_alloc_decided;
+    @(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> i_decide && i_free_valid
+        && (model_count != 3'd4);
+  endproperty
+  a_alloc_decided :
+  assert property (p_alloc_decided);
+
+  property p_accept_head;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc |-> (i_alloc_ctx.tx_desc == head_desc) && (i_alloc_ctx.timestamp == head_timestamp)
+        && (i_alloc_ctx.adc_gaps == head_gaps);
+  endproperty
+  a_accept_head :
+  assert property (p_accept_head);
+
+  property p_seq_by_one;
+    @(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> (i_alloc_ctx.seq == accepted);
+  endproperty
+  a_seq_by_one :
+  assert property (p_seq_by_one);
+
+  property p_queue_count;
+    @(posedge i_clk) disable iff (!i_rst_n) i_queue_count == model_count;
+  endproperty
+  a_queue_count :
+  assert property (p_queue_count);
+
+  property p_req_head;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (i_req_valid == (model_count != '0)) && (!i_req_valid || (i_req == model_head));
+  endproperty
+  a_req_head :
+  assert property (p_req_head);
+
+  // --------------------------------------------------------------------------
+  // Nothing lost
+  // --------------------------------------------------------------------------
+  property p_lost_flag;
+    @(posedge i_clk) disable iff (!i_rst_n) i_trigger_lost == lost;
+  endproperty
+  a_lost_flag :
+  assert property (p_lost_flag);
+
+  property p_busy_run;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    !i_alloc |-> (i_alloc_ctx.rejects == rejects)
+        && ((rejects == '0) || (i_alloc_ctx.reject_timestamp == reject_timestamp));
+  endproperty
+  a_busy_run :
+  assert property (p_busy_run);
+
+  // --------------------------------------------------------------------------
+  // Progress
+  // --------------------------------------------------------------------------
+  logic waiting;
+
+  assign waiting = (intake_count != '0) && !i_decide && !i_seq_lt_written && !i_walk_we;
+
+  property p_decide_bound;
+    @(posedge i_clk) disable iff (!i_rst_n) waiting ##1 waiting |=> !waiting;
+  endproperty
+  a_decide_bound :
+  assert property (p_decide_bound);
+
+  // One accepted request is tracked at a time, chosen by i_track
+  logic       tracked_r;
+  logic [2:0] ahead_r;
+  logic [2:0] ready_wait_r;
+  logic       pop;
+
+  assign pop = i_req_valid && i_req_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tracked_r    <= 1'b0;
+      ahead_r      <= '0;
+      ready_wait_r <= '0;
+    end else if (!tracked_r) begin
+      if (i_alloc && i_track) begin
+        tracked_r    <= 1'b1;
+        ahead_r      <= i_queue_count - 3'(pop);
+        ready_wait_r <= '0;
+      end
+    end else if (pop && (ahead_r == '0)) begin
+      tracked_r <= 1'b0;
+    end else begin
+      if (pop) begin
+        ahead_r <= ahead_r - 1'b1;
+      end
+      if (i_req_ready && (ready_wait_r != 3'd7)) begin
+        ready_wait_r <= ready_wait_r + 1'b1;
+      end
+    end
+  end
+
+  property p_track_offered;
+    @(posedge i_clk) disable iff (!i_rst_n) tracked_r |-> i_req_valid;
+  endproperty
+  a_track_offered :
+  assert property (p_track_offered);
+
+  property p_track_bound;
+    @(posedge i_clk) disable iff (!i_rst_n) tracked_r |-> (ready_wait_r <= 3'd3);
+  endproperty
+  a_track_bound :
+  assert property (p_track_bound);
+
+  // --------------------------------------------------------------------------
+  // At the firing-interval rule nothing is lost
+  // --------------------------------------------------------------------------
+  property p_never_lost;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_spaced) !i_trigger_lost;
+  endproperty
+  a_never_lost :
+  assert property (p_never_lost);
+
+  property p_intake_room;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_spaced)
+    (i_tx_trigger && i_enable) |-> (intake_count != 3'd4);
+  endproperty
+  a_intake_room :
+  assert property (p_intake_room);
+
+endmodule

@@ -1,0 +1,298 @@
+// ============================================================================
+// mbf_seq_formal.sv : proof harness of the sequencer intake and queue
+// ============================================================================
+
+module mbf_seq_formal
+  import mbf_pkg::*;
+#(
+    parameter int TRIGGER_GAP = 17,
+    parameter int WRITE_GAP   = 3,
+    parameter bit SPACED      = 1'b0
+) (
+    input logic                                i_clk,
+    input logic                                i_rst_n,
+    input regs_cfg_t                           i_cfg,
+    input logic                                i_tx_trigger,
+    input tx_desc_t                            i_tx_desc,
+    input timestamp_t                          i_sample_count,
+    input logic        [GAP_COUNT_W-1:0]       i_gap_count,
+    input logic                                i_req_ready,
+    input logic                                i_free_valid,
+    input line_tag_t                           i_free_tag,
+    input logic        [            1:0][63:0] i_seq_lt_rdata,
+    input logic                                i_seq_lt_written,
+    input logic        [            1:0][63:0] i_seq_entry0,
+    input bank_set_t                           i_bank_active,
+    input bank_set_t                           i_swap_pending,
+    input bank_set_t                           i_swap_frame,
+    input logic                                i_walk_we,
+    input line_index_t                         i_walk_wdata,
+    input logic                                i_track
+);
+
+  logic              req_valid;
+  line_req_t         req;
+  logic              alloc;
+  line_ctx_t         alloc_ctx;
+  line_event_t       line_event;
+  logic              seq_lt_req;
+  line_index_t       seq_lt_index;
+  bank_set_t         swap_apply;
+  line_index_t       walk_pos;
+  logic              early_trigger;
+  logic              trigger_lost;
+  logic        [2:0] queue_count;
+  logic        [2:0] options;
+
+  mbf_seq u_dut (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (i_cfg),
+      .i_tx_trigger    (i_tx_trigger),
+      .i_tx_desc       (i_tx_desc),
+      .i_sample_count  (i_sample_count),
+      .i_gap_count     (i_gap_count),
+      .o_req_valid     (req_valid),
+      .o_req           (req),
+      .i_req_ready     (i_req_ready),
+      .i_free_valid    (i_free_valid),
+      .i_free_tag      (i_free_tag),
+      .o_alloc         (alloc),
+      .o_alloc_ctx     (alloc_ctx),
+      .o_event         (line_event),
+      .o_seq_lt_req    (seq_lt_req),
+      .o_seq_lt_index  (seq_lt_index),
+      .i_seq_lt_rdata  (i_seq_lt_rdata),
+      .i_seq_lt_written(i_seq_lt_written),
+      .i_seq_entry0    (i_seq_entry0),
+      .i_bank_active   (i_bank_active),
+      .i_swap_pending  (i_swap_pending),
+      .i_swap_frame    (i_swap_frame),
+      .o_swap_apply    (swap_apply),
+      .i_walk_we       (i_walk_we),
+      .i_walk_wdata    (i_walk_wdata),
+      .o_walk_pos      (walk_pos),
+      .o_early_trigger (early_trigger),
+      .o_trigger_lost  (trigger_lost),
+      .o_queue_count   (queue_count),
+      .o_options       (options)
+  );
+
+  // --------------------------------------------------------------------------
+  // Reset at the start
+  // --------------------------------------------------------------------------
+  logic past_valid_r = 1'b0;
+  logic check;
+
+  always_ff @(posedge i_clk) begin
+    past_valid_r <= 1'b1;
+  end
+
+  assign check = past_valid_r && i_rst_n;
+
+  always_comb begin
+    if (!past_valid_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reference model
+  // --------------------------------------------------------------------------
+  logic                            decide;
+  logic       [               2:0] intake_count;
+  tx_desc_t                        head_desc;
+  timestamp_t                      head_timestamp;
+  logic       [   GAP_COUNT_W-1:0] head_gaps;
+  logic       [               2:0] model_count;
+  line_req_t                       model_head;
+  logic                            model_pop;
+  logic       [REJECT_COUNT_W-1:0] rejects;
+  timestamp_t                      reject_timestamp;
+  logic                            lost;
+  seq_num_t                        accepted;
+
+  // The decision strobe is internal, every other input of the model is a port
+  assign decide = u_dut.decide;
+
+  mbf_seq_shadow u_shadow (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_trigger         (i_tx_trigger && i_cfg.enable),
+      .i_tx_desc         (i_tx_desc),
+      .i_sample_count    (i_sample_count),
+      .i_gap_count       (i_gap_count),
+      .i_decide          (decide),
+      .i_alloc           (alloc),
+      .i_alloc_tag       (i_free_tag),
+      .i_alloc_ctx       (alloc_ctx),
+      .i_req_ready       (i_req_ready),
+      .o_intake_count    (intake_count),
+      .o_head_desc       (head_desc),
+      .o_head_timestamp  (head_timestamp),
+      .o_head_gaps       (head_gaps),
+      .o_queue_count     (model_count),
+      .o_queue_head      (model_head),
+      .o_queue_pop       (model_pop),
+      .o_rejects         (rejects),
+      .o_reject_timestamp(reject_timestamp),
+      .o_lost            (lost),
+      .o_accepted        (accepted)
+  );
+
+  // --------------------------------------------------------------------------
+  // Firing order: triggers are decided in arrival order and requests leave
+  // in acceptance order, numbered by one
+  // --------------------------------------------------------------------------
+  always_comb begin
+    if (check) begin
+      a_decide_has_trigger : assert (!decide || (intake_count != '0));
+      a_alloc_decided : assert (!alloc || decide);
+      a_alloc_free : assert (!alloc || i_free_valid);
+      a_alloc_room : assert (!alloc || (model_count != 3'd4));
+      a_accept_desc : assert (!alloc || (alloc_ctx.tx_desc == head_desc));
+      a_accept_timestamp : assert (!alloc || (alloc_ctx.timestamp == head_timestamp));
+      a_accept_gaps : assert (!alloc || (alloc_ctx.adc_gaps == head_gaps));
+      a_seq_by_one : assert (!alloc || (alloc_ctx.seq == accepted));
+      a_queue_count : assert (queue_count == model_count);
+      a_req_valid : assert (req_valid == (model_count != '0));
+      a_req_head : assert (!req_valid || (req == model_head));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Nothing lost: every trigger while enabled is queued as a line or token,
+  // counted in a BUSY run, or flagged lost
+  // --------------------------------------------------------------------------
+  always_comb begin
+    if (check) begin
+      a_lost_flag : assert (trigger_lost == lost);
+      a_busy_count : assert (alloc || (alloc_ctx.rejects == rejects));
+      a_busy_timestamp :
+      assert (alloc || (rejects == '0) || (alloc_ctx.reject_timestamp == reject_timestamp));
+    end
+  end
+
+  // Induction helpers: the sequencer's intake, queue, BUSY run and sequence
+  // number equal the model's
+  always_comb begin
+    if (check) begin
+      h_intake_count : assert (u_dut.intake_count_r == intake_count);
+      h_intake_bound : assert (intake_count <= 3'd4);
+      h_queue_bound : assert (model_count <= 3'd4);
+      h_queue_count : assert (u_dut.queue_count_r == model_count);
+      h_seq : assert (u_dut.seq_r == accepted);
+      h_rejects : assert (u_dut.tail_ctx_r.rejects == rejects);
+      h_reject_timestamp :
+      assert ((rejects == '0) || (u_dut.tail_ctx_r.reject_timestamp == reject_timestamp));
+      h_intake_wr : assert (u_dut.intake_wr_r == 2'(u_dut.intake_rd_r + intake_count[1:0]));
+      h_queue_wr : assert (u_dut.queue_wr_r == 2'(u_dut.queue_rd_r + model_count[1:0]));
+    end
+  end
+
+  for (genvar e = 0; e < 4; e++) begin : g_entry
+    always_comb begin
+      if (check && (e < int'(intake_count))) begin
+        assert (u_dut.intake_r[2'(u_dut.intake_rd_r+e)] == u_shadow.intake_r[e]);
+      end
+      if (check && (e < int'(model_count))) begin
+        assert (u_dut.queue_r[2'(u_dut.queue_rd_r+e)] == u_shadow.queue_r[e]);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Progress: a waiting trigger is decided within three cycles without
+  // line-table writes, and a tracked request leaves within four ready cycles
+  // --------------------------------------------------------------------------
+  logic [1:0] decide_wait_r;
+  logic       tracked_r;
+  logic [2:0] ahead_r;
+  logic [2:0] ready_wait_r;
+  logic       pop;
+
+  assign pop = req_valid && i_req_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || decide || (intake_count == '0) || i_seq_lt_written || i_walk_we) begin
+      decide_wait_r <= '0;
+    end else if (decide_wait_r != 2'd3) begin
+      decide_wait_r <= decide_wait_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tracked_r    <= 1'b0;
+      ahead_r      <= '0;
+      ready_wait_r <= '0;
+    end else if (!tracked_r) begin
+      if (alloc && i_track) begin
+        tracked_r    <= 1'b1;
+        ahead_r      <= queue_count - 3'(pop);
+        ready_wait_r <= '0;
+      end
+    end else if (pop && (ahead_r == '0)) begin
+      tracked_r <= 1'b0;
+    end else begin
+      if (pop) begin
+        ahead_r <= ahead_r - 1'b1;
+      end
+      if (i_req_ready && (ready_wait_r != 3'd7)) begin
+        ready_wait_r <= ready_wait_r + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (check) begin
+      a_decide_bound : assert (decide_wait_r <= 2'd2);
+      a_track_offered : assert (!tracked_r || req_valid);
+      a_track_bound : assert (!tracked_r || (ready_wait_r <= 3'd3));
+      h_fetch_first : assert ((decide_wait_r != 2'd1) || u_dut.fetch_busy_r || u_dut.fetch_valid_r);
+      h_fetch_second : assert ((decide_wait_r != 2'd2) || u_dut.fetch_valid_r);
+      h_track_ahead : assert (!tracked_r || (ahead_r < queue_count));
+      h_track_wait : assert (!tracked_r || ((4'(ready_wait_r) + 4'(ahead_r)) <= 4'd3));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Triggers at the firing-interval rule lose nothing
+  // --------------------------------------------------------------------------
+  // Triggers come at least TRIGGER_GAP cycles apart, line-table and walk
+  // writes at least WRITE_GAP cycles apart, the walk is written only while
+  // disabled, and a free tag is offered whenever the firing queue is empty.
+  if (SPACED) begin : g_spaced
+    logic [7:0] trigger_age_r;
+    logic [7:0] write_age_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        trigger_age_r <= 8'hff;
+        write_age_r   <= 8'hff;
+      end else begin
+        trigger_age_r <= i_tx_trigger ? 8'd1 : ((trigger_age_r == 8'hff) ? 8'hff : trigger_age_r + 1'b1);
+        write_age_r <= (i_seq_lt_written || i_walk_we) ? 8'd1 : ((write_age_r == 8'hff) ? 8'hff : write_age_r + 1'b1);
+      end
+    end
+
+    always_comb begin
+      if (i_rst_n) begin
+        assume (!i_tx_trigger || (trigger_age_r >= 8'(TRIGGER_GAP)));
+        assume (!(i_seq_lt_written || i_walk_we) || (write_age_r >= 8'(WRITE_GAP)));
+        assume (!i_walk_we || !i_cfg.enable);
+        assume (i_free_valid || (queue_count != '0));
+      end
+    end
+
+    always_comb begin
+      if (check) begin
+        a_never_lost : assert (!trigger_lost);
+        a_intake_room : assert (!(i_tx_trigger && i_cfg.enable) || (intake_count != 3'd4));
+        h_single : assert (intake_count <= 3'd1);
+        h_quick : assert ((intake_count == '0) || (trigger_age_r <= 8'd4));
+      end
+    end
+  end
+
+endmodule

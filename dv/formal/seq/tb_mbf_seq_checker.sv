@@ -1,0 +1,263 @@
+// ============================================================================
+// tb_mbf_seq_checker.sv : random run of the sequencer queue properties
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_mbf_seq_checker;
+  import mbf_pkg::*;
+
+  localparam int CYCLES = 40000;
+  localparam int PHASE = 4000;
+  localparam int WATCHDOG = CYCLES + 1000;
+
+  logic                                clk = 1'b0;
+  logic                                rst_n;
+  regs_cfg_t                           cfg;
+  logic                                tx_trigger;
+  tx_desc_t                            tx_desc;
+  timestamp_t                          sample_count;
+  logic        [GAP_COUNT_W-1:0]       gap_count;
+  logic                                req_valid;
+  line_req_t                           req;
+  logic                                req_ready;
+  logic                                free_valid;
+  line_tag_t                           free_tag;
+  logic                                alloc;
+  line_ctx_t                           alloc_ctx;
+  line_event_t                         line_event;
+  logic                                seq_lt_req;
+  line_index_t                         seq_lt_index;
+  logic        [            1:0][63:0] seq_lt_rdata;
+  logic                                seq_lt_written;
+  logic        [            1:0][63:0] seq_entry0;
+  bank_set_t                           bank_active;
+  bank_set_t                           swap_pending;
+  bank_set_t                           swap_frame;
+  bank_set_t                           swap_apply;
+  logic                                walk_we;
+  line_index_t                         walk_wdata;
+  line_index_t                         walk_pos;
+  logic                                early_trigger;
+  logic                                trigger_lost;
+  logic        [            2:0]       queue_count;
+  logic        [            2:0]       options;
+  logic                                track;
+  logic                                spaced;
+
+  always #5 clk = ~clk;
+
+  mbf_seq u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_cfg           (cfg),
+      .i_tx_trigger    (tx_trigger),
+      .i_tx_desc       (tx_desc),
+      .i_sample_count  (sample_count),
+      .i_gap_count     (gap_count),
+      .o_req_valid     (req_valid),
+      .o_req           (req),
+      .i_req_ready     (req_ready),
+      .i_free_valid    (free_valid),
+      .i_free_tag      (free_tag),
+      .o_alloc         (alloc),
+      .o_alloc_ctx     (alloc_ctx),
+      .o_event         (line_event),
+      .o_seq_lt_req    (seq_lt_req),
+      .o_seq_lt_index  (seq_lt_index),
+      .i_seq_lt_rdata  (seq_lt_rdata),
+      .i_seq_lt_written(seq_lt_written),
+      .i_seq_entry0    (seq_entry0),
+      .i_bank_active   (bank_active),
+      .i_swap_pending  (swap_pending),
+      .i_swap_frame    (swap_frame),
+      .o_swap_apply    (swap_apply),
+      .i_walk_we       (walk_we),
+      .i_walk_wdata    (walk_wdata),
+      .o_walk_pos      (walk_pos),
+      .o_early_trigger (early_trigger),
+      .o_trigger_lost  (trigger_lost),
+      .o_queue_count   (queue_count),
+      .o_options       (options)
+  );
+
+  mbf_seq_checker u_check (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_enable        (cfg.enable),
+      .i_tx_trigger    (tx_trigger),
+      .i_tx_desc       (tx_desc),
+      .i_sample_count  (sample_count),
+      .i_gap_count     (gap_count),
+      .i_req_valid     (req_valid),
+      .i_req           (req),
+      .i_req_ready     (req_ready),
+      .i_free_valid    (free_valid),
+      .i_free_tag      (free_tag),
+      .i_alloc         (alloc),
+      .i_alloc_ctx     (alloc_ctx),
+      .i_seq_lt_written(seq_lt_written),
+      .i_walk_we       (walk_we),
+      .i_trigger_lost  (trigger_lost),
+      .i_queue_count   (queue_count),
+      .i_decide        (u_dut.decide),
+      .i_track         (track),
+      .i_spaced        (spaced)
+  );
+
+  // --------------------------------------------------------------------------
+  // Line-table words: few descriptors, so that entries match and mismatch
+  // --------------------------------------------------------------------------
+  function automatic logic [63:0] random_word0();
+    logic [63:0] word;
+    word        = {$urandom, $urandom};
+    word[0]     = ($urandom_range(7) != 0);
+    word[8:1]   = 8'($urandom_range(3));
+    word[10:9]  = ($urandom_range(3) == 0) ? 2'($urandom) : 2'd0;
+    word[21:18] = ($urandom_range(3) == 0) ? 4'($urandom) : 4'd0;
+    word[49:34] = 16'($urandom_range(1, 64));
+    word[63:50] = 14'h2000 | 14'($urandom);
+    return word;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Stimulus
+  // --------------------------------------------------------------------------
+  int cycle;
+  int trigger_age;
+  int write_age;
+  int accepts = 0;
+  int tokens = 0;
+  int busy_runs = 0;
+  int saturated_runs = 0;
+  int losses = 0;
+  int spaced_triggers = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sample_count <= '0;
+    end else begin
+      sample_count <= sample_count + 1'b1;
+      accepts += int'(alloc);
+      tokens += int'(alloc && (alloc_ctx.cause != DROP_NONE));
+      busy_runs += int'(alloc && (u_dut.tail_ctx_r.rejects != '0));
+      saturated_runs += int'(!alloc && (alloc_ctx.rejects == '1));
+      losses += int'(trigger_lost);
+      spaced_triggers += int'(spaced && tx_trigger);
+    end
+  end
+
+  task automatic drive(int mode);
+    // mode 0: dense triggers, 1: consumer stalled, 2: firing-interval rule
+    logic lossless;
+    lossless = (mode == 2);
+    spaced <= lossless;
+
+    if (lossless) begin
+      tx_trigger <= (trigger_age >= 17) && ($urandom_range(3) == 0);
+    end else begin
+      tx_trigger <= ($urandom_range(99) < ((mode == 1) ? 30 : 15));
+    end
+    tx_desc   <= tx_desc_t'($urandom_range(3));
+    gap_count <= GAP_COUNT_W'($urandom);
+
+    // A stall of most of the phase grows BUSY runs past saturation
+    if (mode == 1) begin
+      req_ready <= ((cycle % PHASE) > (PHASE - 500)) && ($urandom_range(1) == 0);
+    end else begin
+      req_ready <= ($urandom_range(99) < 60);
+    end
+    free_tag <= line_tag_t'($urandom);
+    if (lossless && (queue_count == '0)) begin
+      free_valid <= 1'b1;
+    end else begin
+      free_valid <= ($urandom_range(99) < 85);
+    end
+
+    seq_lt_rdata <= {random_word0(), random_word0()};
+    seq_entry0   <= {random_word0(), random_word0()};
+    if (lossless) begin
+      seq_lt_written <= (write_age >= 3) && ($urandom_range(9) == 0);
+    end else begin
+      seq_lt_written <= ($urandom_range(19) == 0);
+    end
+
+    bank_active  <= bank_set_t'($urandom);
+    swap_pending <= ($urandom_range(7) == 0) ? bank_set_t'($urandom) : '0;
+    swap_frame   <= bank_set_t'($urandom);
+
+    walk_we      <= !lossless && ($urandom_range(199) == 0);
+    walk_wdata   <= line_index_t'($urandom_range(7));
+    track        <= ($urandom_range(3) == 0);
+
+    if (!lossless && ($urandom_range(499) == 0)) begin
+      cfg.enable       <= 1'b0;
+      cfg.frame_length <= 9'($urandom_range(1, 12));
+    end else begin
+      cfg.enable <= 1'b1;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    trigger_age <= tx_trigger ? 1 : trigger_age + 1;
+    write_age   <= seq_lt_written ? 1 : write_age + 1;
+  end
+
+  initial begin
+    // Losses are part of the stimulus here, so the sequencer's own loss
+    // assertions are off and the checker compares the loss flag instead
+    $assertoff(0, u_dut.a_intake_room);
+    $assertoff(0, u_dut.a_busy_has_tail);
+
+    rst_n            = 1'b0;
+    cfg              = '0;
+    cfg.enable       = 1'b1;
+    cfg.frame_length = 9'd8;
+    tx_trigger       = 1'b0;
+    tx_desc          = '0;
+    gap_count        = '0;
+    req_ready        = 1'b0;
+    free_valid       = 1'b0;
+    free_tag         = '0;
+    seq_lt_rdata     = '0;
+    seq_lt_written   = 1'b0;
+    seq_entry0       = '0;
+    bank_active      = '0;
+    swap_pending     = '0;
+    swap_frame       = '0;
+    walk_we          = 1'b0;
+    walk_wdata       = '0;
+    track            = 1'b0;
+    spaced           = 1'b0;
+    trigger_age      = 100;
+    write_age        = 100;
+    repeat (4) @(posedge clk);
+
+    for (cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      rst_n <= ((cycle % (5 * PHASE)) != (5 * PHASE - 1));
+      drive((cycle / PHASE) % 3);
+    end
+    @(negedge clk);
+    tx_trigger <= 1'b0;
+    repeat (4) @(posedge clk);
+
+    $display(
+        "accepts %0d, tokens %0d, BUSY runs %0d, saturated runs %0d, losses %0d, spaced triggers %0d",
+        accepts, tokens, busy_runs, saturated_runs, losses, spaced_triggers);
+    if ((accepts < 1000) || (tokens == 0) || (busy_runs == 0) || (saturated_runs == 0)
+        || (losses == 0) || (spaced_triggers < 100)) begin
+      $display("FAIL tb_mbf_seq_checker stimulus missed a case");
+      $fatal(1);
+    end
+    $display("PASS tb_mbf_seq_checker");
+    $finish;
+  end
+
+  initial begin
+    #(WATCHDOG * 10);
+    $display("FAIL tb_mbf_seq_checker watchdog");
+    $fatal(1);
+  end
+
+endmodule
