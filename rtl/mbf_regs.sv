@@ -107,6 +107,7 @@ module mbf_regs
   // --------------------------------------------------------------------------
   // Address decode
   // --------------------------------------------------------------------------
+  logic        setup;
   logic        access;
   logic        in_csr;
   logic        in_line;
@@ -125,8 +126,8 @@ module mbf_regs
   logic        csr_mapped;
   logic        mapped;
 
-  // No transfer is accepted while the block is in reset
-  assign access          = i_psel && i_penable && i_rst_n;
+  assign setup           = i_psel && !i_penable;
+  assign access          = i_psel && i_penable;
   assign in_csr          = (i_paddr[17:12] == 6'h00);
   assign in_line         = (i_paddr[17:16] == 2'b01);
   assign in_geo          = (i_paddr[17:13] == 5'b10000);
@@ -194,8 +195,11 @@ module mbf_regs
   logic      [  NUM_TABLES-1:0][          1:0] in_use_r;
   scale_t    [             1:0]                scale_r;
   logic      [  APB_DATA_W-1:0]                prdata_r;
-  logic                                        read_done_r;
+  logic                                        pready_r;
+  logic                                        pslverr_r;
   logic                                        read_wait_r;
+  logic                                        count_line_r;
+  logic                                        count_drop_r;
   logic                                        irq_r;
 
   // --------------------------------------------------------------------------
@@ -263,18 +267,23 @@ module mbf_regs
   // --------------------------------------------------------------------------
   // Write checks
   // --------------------------------------------------------------------------
-  logic      [31:0] merged;
-  logic             csr_read_only;
-  logic             csr_static;
-  logic             csr_bad_value;
-  bank_set_t        swap_line;
-  bank_set_t        swap_frame;
-  bank_set_t        swap_request;
-  logic             table_locked;
-  logic             write_error;
-  logic             error;
+  logic      [          31:0] merged;
+  logic      [LINE_INDEX_W:0] frame_merged;
+  logic                       csr_read_only;
+  logic                       csr_static;
+  logic                       csr_bad_value;
+  bank_set_t                  swap_line;
+  bank_set_t                  swap_frame;
+  bank_set_t                  swap_request;
+  bank_set_t                  settled_active;
+  bank_set_t                  settled_pending;
+  logic                       table_locked;
+  logic                       write_error;
+  logic                       error;
 
   assign merged = (csr_rdata & ~byte_mask) | (i_pwdata & byte_mask);
+  assign frame_merged = (frame_length_r & ~byte_mask[LINE_INDEX_W:0])
+      | (i_pwdata[LINE_INDEX_W:0] & byte_mask[LINE_INDEX_W:0]);
 
   assign csr_read_only = (csr_offset == REG_ID) || (csr_offset == REG_FEATURES)
       || (csr_offset == REG_STATUS) || (csr_offset == REG_IRQ_PENDING)
@@ -294,19 +303,23 @@ module mbf_regs
   always_comb begin
     csr_bad_value = 1'b0;
     if (csr_offset == REG_FRAME_LEN) begin
-      csr_bad_value = (merged[LINE_INDEX_W:0] == '0)
-          || (merged[LINE_INDEX_W:0] > (LINE_INDEX_W + 1)'(LINE_ENTRIES))
-          || (merged[31:LINE_INDEX_W+1] != '0);
+      csr_bad_value = (frame_merged == '0) || (frame_merged > (LINE_INDEX_W + 1)'(LINE_ENTRIES));
     end else if (csr_offset == REG_SLOT_COUNT) begin
       csr_bad_value = (merged[15:0] == '0);
     end else if (csr_offset == REG_SWAP) begin
-      csr_bad_value = ((swap_request & pending_r) != '0);
+      csr_bad_value = ((swap_request & settled_pending) != '0);
     end
   end
 
+  // Writes are judged one cycle ahead of the access phase. A swap left
+  // pending when the block was disabled takes effect at this edge, so the
+  // checks see the banks as they will be then.
+  assign settled_active = enable_r ? active_r : (active_r ^ pending_r);
+  assign settled_pending = enable_r ? pending_r : '0;
+
   // A shadow bank with a swap pending is locked as well, so that it cannot
   // change between the swap request and the line that first captures it.
-  assign table_locked = (table_bank == active_r[table_id]) || pending_r[table_id]
+  assign table_locked = (table_bank == settled_active[table_id]) || settled_pending[table_id]
       || in_use_r[table_id][table_bank];
 
   assign write_error = in_csr ? (csr_read_only || (csr_static && enable_r) || csr_bad_value)
@@ -317,6 +330,7 @@ module mbf_regs
   // --------------------------------------------------------------------------
   // Transfer control
   // --------------------------------------------------------------------------
+  logic                  open_cycle;
   logic                  ram_req;
   logic                  ram_gnt;
   logic [APB_DATA_W-1:0] ram_rdata;
@@ -324,14 +338,10 @@ module mbf_regs
   logic                  csr_write;
   logic [APB_DATA_W-1:0] coef_rdata;
   logic [APB_DATA_W-1:0] local_rdata;
-
-  assign ram_req = access && in_ram && !error && (i_pwrite || !(read_done_r || read_wait_r));
-  assign write_commit = access && i_pwrite && !error && !in_ram;
-  assign csr_write = write_commit && in_csr;
-
-  assign o_pready = access && (error || (i_pwrite ? (!in_ram || ram_gnt) : read_done_r));
-  assign o_pslverr = access && error;
-  assign o_prdata = (access && !i_pwrite && read_done_r && !error) ? prdata_r : '0;
+  logic                  pready_nxt;
+  logic                  pslverr_nxt;
+  logic                  read_wait_nxt;
+  logic [APB_DATA_W-1:0] prdata_nxt;
 
   always_comb begin
     if (in_csr) begin
@@ -343,28 +353,60 @@ module mbf_regs
     end
   end
 
-  // Memory read data is registered before it drives PRDATA, because the
-  // macro output delay leaves too little of the cycle for the bus.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      read_done_r <= 1'b0;
-      read_wait_r <= 1'b0;
-      prdata_r    <= '0;
-    end else if (o_pready) begin
-      read_done_r <= 1'b0;
-    end else if (read_wait_r) begin
-      read_wait_r <= 1'b0;
-      read_done_r <= 1'b1;
-      prdata_r    <= ram_rdata;
-    end else if (access && !i_pwrite && !error && !read_done_r) begin
-      if (!in_ram) begin
-        read_done_r <= 1'b1;
-        prdata_r    <= local_rdata;
-      end else if (ram_gnt) begin
-        read_wait_r <= 1'b1;
+  // The response is decided one cycle ahead, so that PREADY, PSLVERR and
+  // PRDATA leave the block straight from flops. Errors and writes are decided
+  // in the setup cycle, reads in the access phase.
+  assign open_cycle = setup || (access && !pready_r);
+
+  // Memory writes may take the port in the setup cycle. No request is made
+  // during reset, because the memories are not reset.
+  assign ram_req = i_rst_n && open_cycle && in_ram && !error
+      && (i_pwrite || (access && !read_wait_r));
+
+  always_comb begin
+    pready_nxt    = 1'b0;
+    pslverr_nxt   = 1'b0;
+    read_wait_nxt = 1'b0;
+    prdata_nxt    = '0;
+    if (open_cycle) begin
+      if (error) begin
+        pready_nxt  = 1'b1;
+        pslverr_nxt = 1'b1;
+      end else if (i_pwrite) begin
+        pready_nxt = !in_ram || ram_gnt;
+      end else if (read_wait_r) begin
+        pready_nxt = 1'b1;
+        prdata_nxt = ram_rdata;
+      end else if (access && !in_ram) begin
+        pready_nxt = 1'b1;
+        prdata_nxt = local_rdata;
+      end else begin
+        read_wait_nxt = access && ram_gnt;
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pready_r    <= 1'b0;
+      pslverr_r   <= 1'b0;
+      read_wait_r <= 1'b0;
+      prdata_r    <= '0;
+    end else begin
+      pready_r    <= pready_nxt;
+      pslverr_r   <= pslverr_nxt;
+      read_wait_r <= read_wait_nxt;
+      prdata_r    <= prdata_nxt;
+    end
+  end
+
+  assign o_pready = pready_r;
+  assign o_pslverr = pslverr_r;
+  assign o_prdata = prdata_r;
+
+  // Register and flop-table writes land in the cycle PREADY is high
+  assign write_commit = access && pready_r && !pslverr_r && i_pwrite && !in_ram;
+  assign csr_write = write_commit && in_csr;
 
   // --------------------------------------------------------------------------
   // Control registers
@@ -388,7 +430,7 @@ module mbf_regs
       case (csr_offset)
         REG_CTRL:        enable_r <= merged[0];
         REG_IRQ_ENABLE:  irq_enable_r <= merged[EVENT_W-1:0];
-        REG_FRAME_LEN:   frame_length_r <= merged[LINE_INDEX_W:0];
+        REG_FRAME_LEN:   frame_length_r <= frame_merged;
         REG_COND: begin
           hp_shift_r  <= merged[3:0];
           hp_bypass_r <= merged[8];
@@ -416,19 +458,36 @@ module mbf_regs
   // --------------------------------------------------------------------------
   // Counters, a register write wins over a count
   // --------------------------------------------------------------------------
+  logic [31:0] line_count_merged;
+  logic [31:0] drop_count_merged;
+
+  // Counter writes merge with the counter itself, which keeps the register
+  // read mux off the carry chain
+  assign line_count_merged = (line_count_r & ~byte_mask) | (i_pwdata & byte_mask);
+  assign drop_count_merged = (drop_count_r & ~byte_mask) | (i_pwdata & byte_mask);
+
+  // Descriptor events are registered before they count, to keep the cause
+  // decode off the carry chain of the counters. An event in the cycle of a
+  // counter write is dropped there, so that the write still wins over it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      count_line_r <= 1'b0;
+      count_drop_r <= 1'b0;
       line_count_r <= '0;
       drop_count_r <= '0;
     end else begin
+      count_line_r <= i_desc_event.valid && (i_desc_event.cause == DROP_NONE)
+          && !(csr_write && (csr_offset == REG_LINE_COUNT));
+      count_drop_r <= i_desc_event.valid && (i_desc_event.cause != DROP_NONE)
+          && !(csr_write && (csr_offset == REG_DROP_COUNT));
       if (csr_write && (csr_offset == REG_LINE_COUNT)) begin
-        line_count_r <= merged;
-      end else if (i_desc_event.valid && (i_desc_event.cause == DROP_NONE)) begin
+        line_count_r <= line_count_merged;
+      end else if (count_line_r) begin
         line_count_r <= line_count_r + 1'b1;
       end
       if (csr_write && (csr_offset == REG_DROP_COUNT)) begin
-        drop_count_r <= merged;
-      end else if (i_desc_event.valid && (i_desc_event.cause != DROP_NONE)) begin
+        drop_count_r <= drop_count_merged;
+      end else if (count_drop_r) begin
         drop_count_r <= drop_count_r + 1'b1;
       end
     end
@@ -609,6 +668,13 @@ module mbf_regs
   a_pready_only_in_access :
   assert property (p_pready_only_in_access)
   else $error("mbf_regs: PREADY outside an access phase");
+
+  property p_read_wait_in_access;
+    @(posedge i_clk) disable iff (!i_rst_n) read_wait_r |-> (access && !i_pwrite && in_ram);
+  endproperty
+  a_read_wait_in_access :
+  assert property (p_read_wait_in_access)
+  else $error("mbf_regs: memory read data with no read waiting");
 
   property p_swap_apply_pending;
     @(posedge i_clk) disable iff (!i_rst_n) (i_swap_apply & ~pending_r) == '0;

@@ -16,7 +16,7 @@ module mbf_regs_ram
     input  logic        [           3:0]       i_apb_strb,
     output logic                               o_apb_gnt,
     output logic        [APB_DATA_W-1:0]       o_apb_rdata,
-    // Delay engine line-table port
+    // Delay engine line-table port, data two cycles after the grant
     input  logic                               i_lt_req,
     input  logic                               i_lt_bank,
     input  line_index_t                        i_lt_index,
@@ -88,6 +88,7 @@ module mbf_regs_ram
   logic [63:0]                lt_wdata;
   logic [63:0]                lt_wmask;
   logic                       lt_bank_r;
+  logic                       lt_read_r;
 
   assign o_lt_gnt = i_lt_req && !i_seq_lt_req;
   assign lt_apb_gnt = i_apb_req && !i_apb_geo && !i_seq_lt_req
@@ -137,11 +138,15 @@ module mbf_regs_ram
     end
   end
 
+  // The delay engine gets its words from a register, because the macro
+  // output arrives too late in the cycle to cross into its datapath.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      lt_read_r   <= 1'b0;
       o_lt_rvalid <= 1'b0;
     end else begin
-      o_lt_rvalid <= o_lt_gnt;
+      lt_read_r   <= o_lt_gnt;
+      o_lt_rvalid <= lt_read_r;
     end
   end
 
@@ -149,9 +154,11 @@ module mbf_regs_ram
     if (o_lt_gnt) begin
       lt_bank_r <= i_lt_bank;
     end
+    if (lt_read_r) begin
+      o_lt_rdata <= lt_rdata[lt_bank_r];
+    end
   end
 
-  assign o_lt_rdata       = lt_rdata[lt_bank_r];
   assign o_seq_lt_rdata   = lt_rdata;
   assign o_seq_lt_written = lt_we[0] || lt_we[1];
 
@@ -294,6 +301,15 @@ module mbf_regs_ram
   a_geo_element_range :
   assert property (p_geo_element_range)
   else $error("mbf_regs_ram: geometry element %0d out of range", i_geo_element);
+
+  property p_lt_rvalid_latency;
+    @(posedge i_clk) disable iff (!i_rst_n) o_lt_rvalid |-> $past(
+        o_lt_gnt, 2
+    );
+  endproperty
+  a_lt_rvalid_latency :
+  assert property (p_lt_rvalid_latency)
+  else $error("mbf_regs_ram: line-table data without a grant two cycles before");
 
   property p_write_single;
     @(posedge i_clk) disable iff (!i_rst_n) !(lt_we[0] && lt_we[1]);

@@ -525,6 +525,10 @@ module tb_mbf_regs;
   logic     [63:0] seq_expected          [2];
   logic     [63:0] seq_expected_known    [2];
   bit              lt_pending = 1'b0;
+  bit              lt_granted = 1'b0;
+  bit              entry0_open = 1'b0;
+  logic     [63:0] lt_granted_data;
+  logic     [63:0] lt_granted_known;
   bit              geo_pending = 1'b0;
   bit              seq_pending = 1'b0;
 
@@ -546,6 +550,24 @@ module tb_mbf_regs;
       seq_lt_req   <= ($urandom_range(0, 99) < 10);
       seq_lt_index <= line_index_t'($urandom_range(0, 7));
     end
+  end
+
+  // A memory write may land in any cycle of its transfer, and the model takes
+  // it when the transfer ends, so a read of that word meanwhile is not judged
+  function automatic bit line_write_open(logic bank, line_index_t index, logic [3:0] word);
+    return psel && pwrite && (paddr[17:16] == 2'b01) && (paddr[15] == bank)
+        && (paddr[14:7] == index) && (paddr[6:3] == word);
+  endfunction
+
+  function automatic bit geo_write_open(logic bank, logic [ELEMENT_W-1:0] element);
+    return psel && pwrite && (paddr[17:13] == 5'b10000) && (paddr[12] == bank)
+        && (paddr[11:4] == 8'(element) + 8'd1);
+  endfunction
+
+  // Responses only in the access phase, data only with a good read
+  always @(negedge clk) begin
+    if (!(psel && penable) && (pready || pslverr)) fail("response outside an access phase");
+    if (!(pready && !pslverr && !pwrite) && (prdata !== '0)) fail("PRDATA outside a read response");
   end
 
   always @(negedge clk) begin
@@ -580,16 +602,25 @@ module tb_mbf_regs;
         end
         seq_checks++;
       end
-      if (seq_entry0 !== {entry0_model[1], entry0_model[0]}) fail("entry-0 mirror differs");
+      entry0_open = line_write_open(1'b0, '0, '0) || line_write_open(1'b1, '0, '0);
+      if (!entry0_open && (seq_entry0 !== {entry0_model[1], entry0_model[0]})) begin
+        fail("entry-0 mirror differs");
+      end
       if (lt_req && seq_lt_req && lt_gnt) fail("delay engine granted over the sequencer");
       if (lt_req && !lt_gnt) lt_stalls++;
       if (geo_req && !geo_gnt) fail("geometry request not granted");
-      lt_pending  = lt_req && lt_gnt;
+      if (!lt_pending && lt_rvalid) fail("line-table rvalid without a grant");
+      // Delay engine data arrives two cycles after its grant
+      lt_pending = lt_granted;
+      lt_expected = lt_granted_data;
+      lt_expected_known = lt_granted_known;
+      lt_granted = lt_req && lt_gnt;
       geo_pending = geo_req && geo_gnt;
       seq_pending = seq_lt_req;
-      if (lt_pending) begin
-        lt_expected       = lt_model[lt_bank][lt_index][lt_word];
-        lt_expected_known = lt_known[lt_bank][lt_index][lt_word];
+      if (lt_granted) begin
+        lt_granted_data  = lt_model[lt_bank][lt_index][lt_word];
+        lt_granted_known = lt_known[lt_bank][lt_index][lt_word];
+        if (line_write_open(lt_bank, lt_index, lt_word)) lt_granted_known = '0;
       end
       if (geo_pending) begin
         geo_expected.position.x = geo_x[geo_bank][geo_element];
@@ -597,15 +628,18 @@ module tb_mbf_regs;
         {geo_expected.normal_cos, geo_expected.normal_sin} = geo_normal[geo_bank][geo_element];
         geo_expected.dead = geo_dead[geo_bank][geo_element];
         geo_expected_known = geo_known[geo_bank][geo_element];
+        if (geo_write_open(geo_bank, geo_element)) geo_expected_known = '0;
       end
       if (seq_pending) begin
         for (int b = 0; b < 2; b++) begin
           seq_expected[b]       = lt_model[b][seq_lt_index][0];
           seq_expected_known[b] = lt_known[b][seq_lt_index][0];
+          if (line_write_open(1'(b), seq_lt_index, '0)) seq_expected_known[b] = '0;
         end
       end
     end else begin
       lt_pending  = 1'b0;
+      lt_granted  = 1'b0;
       geo_pending = 1'b0;
       seq_pending = 1'b0;
     end
@@ -886,6 +920,38 @@ module tb_mbf_regs;
     reg_write(18'h00048, 32'h10);
     reg_check(18'h00048, 32'h10);
     if (cfg.slot_count !== 16'h10 || cfg.frame_length !== 9'h100) fail("cfg export");
+
+    // Range checks look at the field only, reserved bits ignore writes
+    reg_write(18'h00028, 32'hA5C3_5A3C);
+    reg_check(18'h00028, 32'h3C);
+    if (cfg.frame_length !== 9'd60) fail("frame length from a write with reserved bits");
+    reg_write(18'h00028, 32'hA5C3_5A00, 1'b1);
+    reg_check(18'h00028, 32'h3C);
+    reg_write(18'h00028, 32'hFFFF_FF01, 1'b1);
+    reg_write(18'h00028, 32'hFFFF_FE01);
+    reg_check(18'h00028, 32'h1);
+    reg_write(18'h00028, 32'hA5C3_0000, 1'b0, 4'b1100);
+    reg_check(18'h00028, 32'h1);
+    reg_write(18'h00028, 32'hA5C3_5B00, 1'b1, 4'b0010);
+    reg_write(18'h00028, 32'hA5C3_5A00, 1'b0, 4'b0010);
+    reg_check(18'h00028, 32'h1);
+    repeat (20) begin
+      logic [31:0] value = $urandom;
+      logic [ 8:0] length = value[8:0];
+      bit          legal = (length >= 9'd1) && (length <= 9'd256);
+      logic [31:0] stored;
+      reg_read(18'h00028, stored);
+      reg_write(18'h00028, value, !legal);
+      reg_check(18'h00028, legal ? 32'(length) : stored);
+    end
+    reg_write(18'h00028, 32'hFFFF_0100);
+    reg_check(18'h00028, 32'h100);
+    reg_write(18'h00048, 32'hFFFF_0000, 1'b1);
+    reg_write(18'h00048, 32'h5A5A_0010);
+    reg_check(18'h00048, 32'h10);
+    reg_write(18'h00020, 32'hFFFF_FF00);
+    reg_check(18'h00020, 32'h0);
+    check_banks();
     reg_write(18'h00008, 32'h1);
     model_enable = 1'b1;
     @(negedge clk);
