@@ -22,7 +22,7 @@ LIST_min     = $(RTL_MIN)
 VERILATOR_LINT = verilator --lint-only -Wall --timescale 1ns/1ps lint/verilator.vlt
 SLANG_LINT     = slang --quiet --timescale 1ns/1ps -Wextra
 
-.PHONY: all ci lint test elab test-python accuracy throughput latency image formal mutants synth synth-unit tool-versions clean
+.PHONY: all ci lint test elab test-python accuracy throughput latency image coverage formal mutants synth synth-unit tool-versions clean
 
 all: ci
 
@@ -41,8 +41,9 @@ lint-%:
 # Tests
 # ----------------------------------------------------------------------------
 test: test-python
+	rm -rf $(BUILD)/test/cov
 	SIM_CMD="$(SIM_CMD)" $(PYTHON) dv/run_tests.py --build $(BUILD)/test \
-	  --seed $(SEED) --jobs $(JOBS)
+	  --seed $(SEED) --jobs $(JOBS) --coverage
 
 test-python:
 	$(PYTHON) -m pytest -q dv/model
@@ -86,6 +87,12 @@ image-%:
 	  grep -q '^PASS image_dump' $(IMAGE_DIR)/$*/sim.log && test $$status -eq 0 \
 	  || { tail -5 $(IMAGE_DIR)/$*/sim.log; exit 1; }
 	cd dv/model && $(PYTHON) mbf_image.py $(IMAGE_DIR)/$* $(IMAGE_DIR)/$*/dump.txt
+
+# ----------------------------------------------------------------------------
+# Coverage of the RTL by the Verilator runs of the last make test
+# ----------------------------------------------------------------------------
+coverage:
+	$(PYTHON) dv/coverage/report.py --cov-dir $(BUILD)/test/cov --out $(BUILD)/coverage
 
 # ----------------------------------------------------------------------------
 # Formal proofs

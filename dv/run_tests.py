@@ -78,6 +78,7 @@ def run_sim(test, args, build):
 
 BUILD_LOCKS = {}
 BUILD_RESULTS = {}
+BUILD_STARTED = {}
 BUILD_GUARD = threading.Lock()
 
 
@@ -107,6 +108,7 @@ def run_verilator(test, args, build):
                    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"] + test["params"]
             if args.coverage:
                 cmd += ["--coverage-line", "--coverage-user"]
+            BUILD_STARTED[key] = time.time()
             rc, out, secs = run(cmd, log, args.timeout)
             BUILD_RESULTS[key] = rc
         elif BUILD_RESULTS[key] != 0:
@@ -121,9 +123,13 @@ def run_verilator(test, args, build):
     rc, out, more = run(cmd, log, args.timeout)
     passed = judge(rc, out)
 
-    # A failing run earns no coverage
-    if args.coverage and not passed and os.path.exists(cov_file):
-        os.remove(cov_file)
+    # A failing run earns no coverage. A passing one is dated to its build,
+    # so that the report can tell an RTL edit made after the build.
+    if args.coverage and os.path.exists(cov_file):
+        if passed:
+            os.utime(cov_file, (BUILD_STARTED[key], BUILD_STARTED[key]))
+        else:
+            os.remove(cov_file)
     return passed, secs + more, log
 
 
@@ -137,7 +143,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", default="")
     parser.add_argument("--coverage", action="store_true",
-                        help="Verilator runs only, each writing cov/<test>.dat")
+                        help="instrument the Verilator runs, each writing cov/<test>.dat; "
+                             "without a simulator command only the Verilator runs are made")
     args = parser.parse_args()
     if not args.sim and not args.coverage:
         sys.exit("run_tests: no simulator command (SIM_CMD); see tools/README.rst")
@@ -152,7 +159,7 @@ def main():
                 sys.exit(f"run_tests: unknown run kind {kind} in {test['name']}")
 
             # Coverage comes from the Verilator runs only
-            if args.coverage and kind != "vl":
+            if args.coverage and not args.sim and kind != "vl":
                 continue
             jobs.append((test, kind))
 
