@@ -100,43 +100,53 @@ module mbf_delay
   // Request intake and shadow line
   // ==========================================================================
   shadow_state_e shadow_state_r;
+  shadow_state_e shadow_state_nxt;
   line_req_t     shadow_req_r;
   setup_state_e  setup_state_r;
   logic          accept;
   logic          setup_finish;
   logic          load;
+  logic          load_sel;
   logic          front_start_taken;
 
-  assign o_req_ready = (shadow_state_r == SH_EMPTY) && i_rst_n;
-  assign accept      = i_req_valid && o_req_ready;
+  assign accept = i_req_valid && o_req_ready;
 
+  always_comb begin
+    shadow_state_nxt = shadow_state_r;
+    case (shadow_state_r)
+      SH_EMPTY: begin
+        if (accept) begin
+          shadow_state_nxt = i_req.token ? SH_READY : SH_SETUP;
+        end
+      end
+      SH_SETUP: begin
+        if (setup_finish) begin
+          shadow_state_nxt = SH_READY;
+        end
+      end
+      SH_READY: begin
+        if (load) begin
+          shadow_state_nxt = SH_LOADED;
+        end
+      end
+      SH_LOADED: begin
+        if (front_start_taken) begin
+          shadow_state_nxt = SH_EMPTY;
+        end
+      end
+      default: shadow_state_nxt = SH_EMPTY;
+    endcase
+  end
+
+  // Ready comes from a register, so no logic lies between i_rst_n and the
+  // port. It rises one cycle after the release of reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shadow_state_r <= SH_EMPTY;
+      o_req_ready    <= 1'b0;
     end else begin
-      case (shadow_state_r)
-        SH_EMPTY: begin
-          if (accept) begin
-            shadow_state_r <= i_req.token ? SH_READY : SH_SETUP;
-          end
-        end
-        SH_SETUP: begin
-          if (setup_finish) begin
-            shadow_state_r <= SH_READY;
-          end
-        end
-        SH_READY: begin
-          if (load) begin
-            shadow_state_r <= SH_LOADED;
-          end
-        end
-        SH_LOADED: begin
-          if (front_start_taken) begin
-            shadow_state_r <= SH_EMPTY;
-          end
-        end
-        default: shadow_state_r <= SH_EMPTY;
-      endcase
+      shadow_state_r <= shadow_state_nxt;
+      o_req_ready    <= (shadow_state_nxt == SH_EMPTY);
     end
   end
 
@@ -212,7 +222,7 @@ module mbf_delay
   logic     [      NUM_BEAMS-1:0][CQ_W-1:0] curve;
   ttx_t     [      NUM_BEAMS-1:0]           tx_t0;
   ttx_t     [      NUM_BEAMS-1:0]           tx_step;
-  scale_t                                   scale;
+  scale_t                                   scale_r;
   logic                                     diverging;
 
   logic     [CHANNEL_COUNT_W-1:0]           geo_req_r;
@@ -231,7 +241,12 @@ module mbf_delay
   dist_t    [      NUM_BEAMS-1:0]           res_dist;
   ptr_t     [      NUM_BEAMS-1:0]           res_ptr;
 
-  assign scale = i_geo_scale[shadow_req_r.banks[TABLE_GEOM]];
+  // The scale of the line's bank is held a cycle, long before the first use,
+  // so the multipliers start from a register rather than the port
+  always_ff @(posedge i_clk) begin
+    scale_r <= i_geo_scale[shadow_req_r.banks[TABLE_GEOM]];
+  end
+
   assign diverging = HAS_WAVE_TX && (entry_r.tx_model == TX_DIVERGING);
 
   assign inject_source = (setup_state_r == SU_CONST) && const_focus_ready && !entry_valid_r;
@@ -325,7 +340,7 @@ module mbf_delay
       .i_rst_n      (i_rst_n),
       .i_start      (entry_valid_r),
       .i_entry      (entry_r),
-      .i_scale      (scale),
+      .i_scale      (scale_r),
       .o_focus_ready(const_focus_ready),
       .o_ready      (const_ready),
       .o_focus_x    (focus_x),
@@ -347,7 +362,7 @@ module mbf_delay
       .i_slot_source (inject_source),
       .i_slot_channel(geo_rcv_r[CHANNEL_W-1:0]),
       .i_slot_elem   (slot_elem),
-      .i_scale       (scale),
+      .i_scale       (scale_r),
       .i_focus_x     (focus_x),
       .i_focus_z     (focus_z),
       .i_svec_x      (svec_x),
@@ -441,7 +456,8 @@ module mbf_delay
   assign emit       = en && run_valid_r;
   assign run_last   = run_token_r || (run_k_r == run_end_r);
   assign step       = emit && !run_last;
-  assign load       = (shadow_state_r == SH_READY) && (!run_valid_r || (emit && run_last));
+  assign load_sel   = (shadow_state_r == SH_READY) && (!run_valid_r || run_last);
+  assign load       = load_sel && (!run_valid_r || en);
 
   // Tap lines leave the trackers alone, whatever geometry their entry holds
   assign track_step = step && !run_tap_r;
@@ -541,6 +557,7 @@ module mbf_delay
           .i_en         (en),
           .i_step       (track_step),
           .i_load       (load),
+          .i_load_sel   (load_sel),
           .i_shadow_we  (res_valid && res_source),
           .i_shadow_res (res_res[b]),
           .i_shadow_diff(res_diff[b]),
@@ -571,6 +588,7 @@ module mbf_delay
           .i_en         (en),
           .i_step       (track_step),
           .i_load       (load),
+          .i_load_sel   (load_sel),
           .i_shadow_we  (res_valid && !res_source && res_channel == CHANNEL_W'(c)),
           .i_shadow_res (res_res[b]),
           .i_shadow_diff(res_diff[b]),

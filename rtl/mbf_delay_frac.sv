@@ -16,6 +16,12 @@ module mbf_delay_frac
     output quot_t o_quot
 );
 
+  localparam int PAIRS = DIV_STEPS / 2;
+  localparam int SINGLE = DIV_STEPS % 2;
+  localparam int TRIAL_W = DIV_W + 3;
+
+  typedef logic signed [TRIAL_W-1:0] trial_t;
+
   logic [DIV_STAGES:0][DIV_W-1:0] rem;
   logic [DIV_STAGES:0][DIST_W-1:0] distance;
   logic [DIV_STAGES:0][QUOT_W-2:0] quot;
@@ -34,14 +40,38 @@ module mbf_delay_frac
 
     assign divisor = {distance[s], 1'b1, {DIV_FRAC{1'b0}}};
 
-    // Restoring steps, the remainder stays below the divisor. The borrow of
-    // one subtraction decides, so compare and subtract share the adder.
+    // Restoring division, the remainder stays below the divisor. Two steps
+    // at a time compare 4r with d, 2d and 3d side by side, which gives the
+    // same bits and remainder as two single steps in half the depth.
     always_comb begin
-      logic [  DIV_W:0] twice;
+      trial_t four;
+      trial_t minus_one;
+      trial_t minus_two;
+      trial_t minus_three;
+      logic [DIV_W:0] twice;
       logic [DIV_W+1:0] trial;
       rem_nxt  = rem[s];
       quot_nxt = quot[s];
-      for (int i = 0; i < DIV_STEPS; i++) begin
+      for (int i = 0; i < PAIRS; i++) begin
+        four        = trial_t'({rem_nxt, 2'b00});
+        minus_one   = four - trial_t'(divisor);
+        minus_two   = four - trial_t'({divisor, 1'b0});
+        minus_three = four - trial_t'(divisor) - trial_t'({divisor, 1'b0});
+        if (!minus_three[TRIAL_W-1]) begin
+          rem_nxt  = minus_three[DIV_W-1:0];
+          quot_nxt = {quot_nxt[QUOT_W-4:0], 2'b11};
+        end else if (!minus_two[TRIAL_W-1]) begin
+          rem_nxt  = minus_two[DIV_W-1:0];
+          quot_nxt = {quot_nxt[QUOT_W-4:0], 2'b10};
+        end else if (!minus_one[TRIAL_W-1]) begin
+          rem_nxt  = minus_one[DIV_W-1:0];
+          quot_nxt = {quot_nxt[QUOT_W-4:0], 2'b01};
+        end else begin
+          rem_nxt  = four[DIV_W-1:0];
+          quot_nxt = {quot_nxt[QUOT_W-4:0], 2'b00};
+        end
+      end
+      for (int i = 0; i < SINGLE; i++) begin
         twice = {rem_nxt, 1'b0};
         trial = {1'b0, twice} - {2'b00, divisor};
         if (!trial[DIV_W+1]) begin

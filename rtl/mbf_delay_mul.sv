@@ -18,6 +18,7 @@ module mbf_delay_mul #(
   localparam int B_LO = B_W / 2;
   localparam int A_HI = A_W - A_LO;
   localparam int B_HI = B_W - B_LO;
+  localparam int HALF = P_W / 2;
 
   logic signed [A_HI-1:0] a_hi;
   logic signed [A_LO:0] a_lo;
@@ -28,6 +29,12 @@ module mbf_delay_mul #(
   logic signed [A_HI+B_LO:0] hl_r;
   logic signed [A_LO+B_HI:0] lh_r;
   logic signed [A_LO+B_LO+1:0] ll_r;
+
+  logic [3:0][P_W-1:0] term;
+  logic [1:0][P_W-1:0] save_sum;
+  logic [1:0][P_W-1:0] save_carry;
+  logic [HALF:0] low;
+  logic [1:0][P_W-HALF-1:0] high;
 
   // Operand halves, low halves zero-extended
   assign a_hi = i_a[A_W-1:A_LO];
@@ -45,10 +52,28 @@ module mbf_delay_mul #(
     end
   end
 
-  // Aligned sum
+  // Aligned partial products
+  assign term[0] = P_W'(hh_r) <<< (A_LO + B_LO);
+  assign term[1] = P_W'(hl_r) <<< A_LO;
+  assign term[2] = P_W'(lh_r) <<< B_LO;
+  assign term[3] = P_W'(ll_r);
+
+  // Two carry-save levels
+  assign save_sum[0] = term[0] ^ term[1] ^ term[2];
+  assign save_carry[0] = ((term[0] & term[1]) | (term[0] & term[2]) | (term[1] & term[2])) << 1;
+  assign save_sum[1] = save_sum[0] ^ save_carry[0] ^ term[3];
+  assign save_carry[1] = ((save_sum[0] & save_carry[0]) | (save_sum[0] & term[3])
+                          | (save_carry[0] & term[3])) << 1;
+
+  // The final carry chain is split in two halves, and the upper half is
+  // formed for both carries from the lower one, to halve its length
+  assign low = {1'b0, save_sum[1][HALF-1:0]} + {1'b0, save_carry[1][HALF-1:0]};
+  assign high[0] = save_sum[1][P_W-1:HALF] + save_carry[1][P_W-1:HALF];
+  assign high[1] = save_sum[1][P_W-1:HALF] + save_carry[1][P_W-1:HALF] + (P_W - HALF)'(1);
+
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      o_p <= (P_W'(hh_r) <<< (A_LO + B_LO)) + (P_W'(hl_r) <<< A_LO) + (P_W'(lh_r) <<< B_LO) + P_W'(ll_r);
+      o_p <= {high[low[HALF]], low[HALF-1:0]};
     end
   end
 

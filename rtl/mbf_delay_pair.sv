@@ -10,6 +10,7 @@ module mbf_delay_pair
     input  logic         i_en,
     input  logic         i_step,
     input  logic         i_load,
+    input  logic         i_load_sel,
     // Shadow write from setup
     input  logic         i_shadow_we,
     input  res_t         i_shadow_res,
@@ -51,6 +52,7 @@ module mbf_delay_pair
       .i_en         (i_en),
       .i_step       (i_step),
       .i_load       (i_load),
+      .i_load_sel   (i_load_sel),
       .i_shadow_we  (i_shadow_we),
       .i_shadow_res (i_shadow_res),
       .i_shadow_diff(i_shadow_diff),

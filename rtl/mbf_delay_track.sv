@@ -9,6 +9,8 @@ module mbf_delay_track
     input  logic   i_en,
     input  logic   i_step,
     input  logic   i_load,
+    // Shadow state is the next state, known ahead of i_load
+    input  logic   i_load_sel,
     // Shadow write from setup
     input  logic   i_shadow_we,
     input  res_t   i_shadow_res,
@@ -22,6 +24,10 @@ module mbf_delay_track
 );
 
   localparam int EXT_W = DIFF_W + 2;
+  localparam int WHOLE_W = EXT_W - Q_FRAC;
+  localparam int ONES_W = WHOLE_W - DIST_W - 1;
+
+  typedef logic signed [WHOLE_W-1:0] whole_t;
 
   res_t shadow_res_r;
   diff_t shadow_diff_r;
@@ -35,11 +41,17 @@ module mbf_delay_track
   diff_t diff_nxt;
   dist_t dist_nxt;
 
-  logic signed [EXT_W-1:0] sum;
-  logic signed [EXT_W-1:0] over;
-  logic signed [EXT_W-1:0] under;
-  logic signed [EXT_W-1:0] odd_up;
-  logic signed [EXT_W-1:0] odd_down;
+  logic [Q_FRAC:0] frac_sum;
+  logic carry;
+  whole_t res_whole;
+  whole_t diff_whole;
+  whole_t odd_up_neg;
+  whole_t odd_down;
+  whole_t sum;
+  whole_t over;
+  whole_t under;
+  dist_t dist_up;
+  logic signed [DIST_W:0] dist_down;
 
   // --------------------------------------------------------------------------
   // Shadow state of the next line
@@ -55,35 +67,54 @@ module mbf_delay_track
   // --------------------------------------------------------------------------
   // One output sample of the recurrence
   // --------------------------------------------------------------------------
-  assign odd_up   = EXT_W'({dist_r, 1'b1}) <<< Q_FRAC;
-  assign odd_down = (EXT_W'({dist_r, 1'b0}) - EXT_W'(1)) <<< Q_FRAC;
-  assign sum      = EXT_W'({1'b0, res_r}) + EXT_W'(diff_r);
-  assign over     = sum - odd_up;
-  assign under    = sum + odd_down;
+  // The corrections are whole multiples of 2^Q_FRAC, so the fractional bits
+  // of the residual only pass a carry into the whole part. The three
+  // candidates and the distance steps are formed side by side from the
+  // registered state, and the two sign bits pick one of them.
+
+  // Fractional part and its carry
+  assign frac_sum   = {1'b0, res_r[Q_FRAC-1:0]} + {1'b0, diff_r[Q_FRAC-1:0]};
+  assign carry      = frac_sum[Q_FRAC];
+
+  // Whole parts and correction terms
+  assign res_whole  = whole_t'({1'b0, res_r[RES_W-1:Q_FRAC]});
+  assign diff_whole = whole_t'($signed(diff_r[DIFF_W-1:Q_FRAC]));
+  assign dist_up    = dist_r + dist_t'(1);
+  assign dist_down  = $signed({1'b0, dist_r}) - (DIST_W + 1)'(1);
+  assign odd_up_neg = {{ONES_W{1'b1}}, ~dist_r, 1'b1};
+  assign odd_down   = whole_t'($signed({dist_down, 1'b1}));
+
+  // Candidates
+  assign sum        = res_whole + diff_whole + whole_t'(carry);
+  assign over       = res_whole + diff_whole + odd_up_neg + whole_t'(carry);
+  assign under      = res_whole + diff_whole + odd_down + whole_t'(carry);
 
   always_comb begin
-    if (!over[EXT_W-1]) begin
-      res_nxt  = res_t'(over);
-      dist_nxt = dist_r + dist_t'(1);
-    end else if (sum[EXT_W-1]) begin
-      res_nxt  = res_t'(under);
-      dist_nxt = dist_r - dist_t'(1);
+    if (!over[WHOLE_W-1]) begin
+      res_nxt  = res_t'({over, frac_sum[Q_FRAC-1:0]});
+      dist_nxt = dist_up;
+    end else if (sum[WHOLE_W-1]) begin
+      res_nxt  = res_t'({under, frac_sum[Q_FRAC-1:0]});
+      dist_nxt = dist_down[DIST_W-1:0];
     end else begin
-      res_nxt  = res_t'(sum);
+      res_nxt  = res_t'({sum, frac_sum[Q_FRAC-1:0]});
       dist_nxt = dist_r;
     end
     diff_nxt = diff_r + diff_t'({1'b0, i_ddiff});
   end
 
+  // The enables carry the late i_advance, the data select does not
   always_ff @(posedge i_clk) begin
-    if (i_load) begin
-      res_r  <= shadow_res_r;
-      diff_r <= shadow_diff_r;
-      dist_r <= shadow_dist_r;
-    end else if (i_step) begin
-      res_r  <= res_nxt;
-      diff_r <= diff_nxt;
-      dist_r <= dist_nxt;
+    if (i_load || i_step) begin
+      if (i_load_sel) begin
+        res_r  <= shadow_res_r;
+        diff_r <= shadow_diff_r;
+        dist_r <= shadow_dist_r;
+      end else begin
+        res_r  <= res_nxt;
+        diff_r <= diff_nxt;
+        dist_r <= dist_nxt;
+      end
     end
   end
 
@@ -103,10 +134,24 @@ module mbf_delay_track
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
+  logic signed [EXT_W-1:0] full_sum;
+  logic signed [EXT_W-1:0] full_over;
+
+  assign full_sum  = EXT_W'({1'b0, res_r}) + EXT_W'(diff_r);
+  assign full_over = full_sum - (EXT_W'({dist_r, 1'b1}) <<< Q_FRAC);
+
+  a_load_select :
+  assert property (@(posedge i_clk) i_load |-> i_load_sel)
+  else $error("mbf_delay_track: load without the shadow selected");
+
+  a_step_select :
+  assert property (@(posedge i_clk) i_step |-> !i_load_sel)
+  else $error("mbf_delay_track: step with the shadow selected");
+
   // The focus moves less than one sample per step, so one correction suffices
   a_one_correction :
   assert property (@(posedge i_clk) i_step && !i_load
-                   |-> (under >= 0 || !sum[EXT_W-1]) && (over < odd_up + EXT_W'(2 << Q_FRAC)))
+                   |-> (under >= 0 || !sum[WHOLE_W-1]) && (over < whole_t'({dist_r, 1'b1}) + whole_t'(2)))
   else $error("mbf_delay_track: distance moved by more than one sample");
 
   a_residual_range :
@@ -114,8 +159,14 @@ module mbf_delay_track
   else $error("mbf_delay_track: residual outside the distance step");
 
   a_no_wrap_down :
-  assert property (@(posedge i_clk) i_step && sum[EXT_W-1] |-> dist_r != '0)
+  assert property (@(posedge i_clk) i_step && sum[WHOLE_W-1] |-> dist_r != '0)
   else $error("mbf_delay_track: distance below zero");
+
+  a_split_sum :
+  assert property (@(posedge i_clk) i_step
+                   |-> full_sum == {sum, frac_sum[Q_FRAC-1:0]}
+                       && full_over == {over, frac_sum[Q_FRAC-1:0]})
+  else $error("mbf_delay_track: split residual differs from the full sum");
 `endif
 
 endmodule
