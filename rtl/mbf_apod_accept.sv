@@ -27,7 +27,7 @@ module mbf_apod_accept
     input  normal_t                               i_normal_cos,
     input  logic    [NUM_BEAMS-1:0][  DIFF_W-1:0] i_diff_x,
     input  logic    [NUM_BEAMS-1:0][  DIFF_W-1:0] i_diff_z,
-    // A7: accepted zones, {first, last} per beam
+    // A9: accepted zones, {first, last} per beam
     output logic                                  o_valid,
     output logic    [CHANNEL_W-1:0]               o_channel,
     output logic    [NUM_BEAMS-1:0][2*ZONE_W-1:0] o_bounds
@@ -48,7 +48,7 @@ module mbf_apod_accept
   localparam int REM_W = DIV_W + 1;
   localparam int FEED_W = 3;
   localparam int STEPS = ZONE_W;
-  localparam int PER_STAGE = 3;
+  localparam int PER_STAGE = 2;
   localparam int STAGES = (STEPS - 1) / PER_STAGE;
   localparam logic [ZONE_W-1:0] ZONE_LAST = '1;
 
@@ -164,7 +164,7 @@ module mbf_apod_accept
       end
     end
 
-    // A4 to A7: three quotient bits per cycle
+    // A4 to A9: two quotient bits per cycle
     for (int s = 4; s <= STAGES + 3; s++) begin
       for (int b = 0; b < NUM_BEAMS; b++) begin
         for (int e = 0; e < EDGES; e++) begin
@@ -259,6 +259,11 @@ module mbf_apod_accept
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  initial begin
+    assert ((STEPS - 1) % PER_STAGE == 0)
+    else $error("mbf_apod_accept: %0d steps do not split into stages of %0d", STEPS - 1, PER_STAGE);
+  end
+
   // Twelve steps have shifted out the feed bits and left the top digit free
   for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_check
     for (genvar e = 0; e < EDGES; e++) begin : g_edge

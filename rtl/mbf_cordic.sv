@@ -1,5 +1,5 @@
 // ============================================================================
-// mbf_cordic.sv : pipelined CORDIC rotation, two steps per cycle
+// mbf_cordic.sv : pipelined CORDIC rotation, one step per cycle
 // ============================================================================
 
 module mbf_cordic
@@ -21,7 +21,6 @@ module mbf_cordic
   // Gain of 1.6468 needs one bit above the input
   localparam int XY_W = VALUE_W + 1;
   localparam int Z_W = PHASE_W - 1;
-  localparam int PAIRS = STEPS / 2;
 
   // atan(2^-i) in units of 2^-PHASE_W of the full circle, for PHASE_W = 29
   localparam logic [Z_W-1:0] ATAN[14] = '{
@@ -41,104 +40,101 @@ module mbf_cordic
       Z_W'(10430)
   };
 
+  // Residual width ahead of step i. From step 1 on the residual is within
+  // atan(2^-(i-1)) < 0.64 * 2^(28-i), so 29 - i bits hold it with margin.
+  function automatic int angle_width(int step);
+    return (PHASE_W - step < Z_W) ? PHASE_W - step : Z_W;
+  endfunction
+
+  logic signed [XY_W-1:0] x_r        [1:STEPS];
+  logic signed [XY_W-1:0] y_r        [1:STEPS];
+
   // --------------------------------------------------------------------------
-  // Quadrant rotation
+  // Quadrant rotation and step 0
   // --------------------------------------------------------------------------
+  // One of x0 and y0 is zero, so step 0 only picks the sign of w for the
+  // other component and shares the cycle with the quadrant.
   logic        [     1:0] quadrant;
+  logic                   turn_up;
+  logic signed [ Z_W-1:0] z_start;
+  logic signed [ Z_W-1:0] z_step0;
   logic signed [XY_W-1:0] value_ext;
   logic signed [XY_W-1:0] value_neg;
-  logic signed [XY_W-1:0] x_r       [PAIRS+1];
-  logic signed [XY_W-1:0] y_r       [PAIRS+1];
+  logic signed [XY_W-1:0] value_turn;
+  logic signed [XY_W-1:0] value_back;
   logic signed [ Z_W-1:0] z_first_r;
 
   // Nearest quarter turn, leaving a residual within +/-45 degrees
-  assign quadrant  = i_phase[PHASE_W-1-:2] + 2'(i_phase[PHASE_W-3]);
-  assign value_ext = XY_W'(i_value);
-  assign value_neg = -value_ext;
+  assign quadrant   = i_phase[PHASE_W-1-:2] + 2'(i_phase[PHASE_W-3]);
+  assign z_start    = Z_W'($signed(i_phase[PHASE_W-3:0]));
+  assign turn_up    = !z_start[Z_W-1];
+  assign z_step0    = turn_up ? z_start - ATAN[0] : z_start + ATAN[0];
+  assign value_ext  = XY_W'(i_value);
+  assign value_neg  = -value_ext;
+  assign value_turn = turn_up ? value_ext : value_neg;
+  assign value_back = turn_up ? value_neg : value_ext;
 
   always_ff @(posedge i_clk) begin
-    z_first_r <= Z_W'($signed(i_phase[PHASE_W-3:0]));
+    z_first_r <= z_step0;
     case (quadrant)
       2'd0: begin
-        x_r[0] <= value_ext;
-        y_r[0] <= '0;
+        x_r[1] <= value_ext;
+        y_r[1] <= value_turn;
       end
       2'd1: begin
-        x_r[0] <= '0;
-        y_r[0] <= value_ext;
+        x_r[1] <= value_back;
+        y_r[1] <= value_ext;
       end
       2'd2: begin
-        x_r[0] <= value_neg;
-        y_r[0] <= '0;
+        x_r[1] <= value_neg;
+        y_r[1] <= value_back;
       end
       default: begin
-        x_r[0] <= '0;
-        y_r[0] <= value_neg;
+        x_r[1] <= value_turn;
+        y_r[1] <= value_neg;
       end
     endcase
   end
 
   // --------------------------------------------------------------------------
-  // Micro-rotations
+  // Micro-rotations 1 to STEPS-1
   // --------------------------------------------------------------------------
-  // After step i the residual is within atan(2^-i), so the angle narrows by two
-  // bits per pair
-  for (genvar p = 0; p < PAIRS; p++) begin : g_pair
-    localparam int FIRST = 2 * p;
-    localparam int SECOND = 2 * p + 1;
-    localparam int ZIN_W = (p == 0) ? Z_W : PHASE_W + 1 - 2 * p;
-    localparam int ZOUT_W = PHASE_W - 1 - 2 * p;
-    localparam logic [ZIN_W-1:0] ANGLE_FIRST = ATAN[FIRST][ZIN_W-1:0];
+  for (genvar i = 1; i < STEPS; i++) begin : g_step
+    localparam int ZIN_W = angle_width(i);
+    localparam int ZOUT_W = angle_width(i + 1);
 
-    logic signed [ XY_W-1:0] x_mid;
-    logic signed [ XY_W-1:0] y_mid;
     logic signed [ZIN_W-1:0] z_in;
-    logic signed [ZIN_W-1:0] z_mid;
-    logic signed [ XY_W-1:0] x_end;
-    logic signed [ XY_W-1:0] y_end;
+    logic                    up;
 
-    if (p == 0) begin : g_first
+    if (i == 1) begin : g_first
       assign z_in = z_first_r;
     end else begin : g_next
-      assign z_in = g_pair[p-1].g_angle.z_r;
+      assign z_in = g_step[i-1].g_angle.z_r;
     end
 
-    always_comb begin
-      if (!z_in[ZIN_W-1]) begin
-        x_mid = x_r[p] - (y_r[p] >>> FIRST);
-        y_mid = y_r[p] + (x_r[p] >>> FIRST);
-        z_mid = z_in - ANGLE_FIRST;
-      end else begin
-        x_mid = x_r[p] + (y_r[p] >>> FIRST);
-        y_mid = y_r[p] - (x_r[p] >>> FIRST);
-        z_mid = z_in + ANGLE_FIRST;
-      end
-
-      if (!z_mid[ZIN_W-1]) begin
-        x_end = x_mid - (y_mid >>> SECOND);
-        y_end = y_mid + (x_mid >>> SECOND);
-      end else begin
-        x_end = x_mid + (y_mid >>> SECOND);
-        y_end = y_mid - (x_mid >>> SECOND);
-      end
-    end
+    assign up = !z_in[ZIN_W-1];
 
     always_ff @(posedge i_clk) begin
-      x_r[p+1] <= x_end;
-      y_r[p+1] <= y_end;
+      if (up) begin
+        x_r[i+1] <= x_r[i] - (y_r[i] >>> i);
+        y_r[i+1] <= y_r[i] + (x_r[i] >>> i);
+      end else begin
+        x_r[i+1] <= x_r[i] + (y_r[i] >>> i);
+        y_r[i+1] <= y_r[i] - (x_r[i] >>> i);
+      end
     end
 
     // The last residual angle is not needed
-    if (p < PAIRS - 1) begin : g_angle
-      localparam logic [ZOUT_W-1:0] ANGLE_SECOND = ATAN[SECOND][ZOUT_W-1:0];
+    if (i < STEPS - 1) begin : g_angle
+      localparam logic signed [ZOUT_W-1:0] ANGLE = ATAN[i][ZOUT_W-1:0];
 
       logic signed [ZOUT_W-1:0] z_low;
       logic signed [ZOUT_W-1:0] z_r;
 
-      assign z_low = z_mid[ZOUT_W-1:0];
+      assign z_low = z_in[ZOUT_W-1:0];
 
       always_ff @(posedge i_clk) begin
-        z_r <= z_mid[ZIN_W-1] ? z_low + ANGLE_SECOND : z_low - ANGLE_SECOND;
+        z_r <= up ? z_low - ANGLE : z_low + ANGLE;
       end
     end
   end
@@ -151,8 +147,8 @@ module mbf_cordic
   logic signed [XY_W:0] x_biased;
   logic signed [XY_W:0] y_biased;
 
-  assign x_biased = (XY_W + 1)'(x_r[PAIRS]) + HALF;
-  assign y_biased = (XY_W + 1)'(y_r[PAIRS]) + HALF;
+  assign x_biased = (XY_W + 1)'(x_r[STEPS]) + HALF;
+  assign y_biased = (XY_W + 1)'(y_r[STEPS]) + HALF;
 
   always_ff @(posedge i_clk) begin
     o_i <= OUT_W'(x_biased >>> SHIFT);
@@ -164,8 +160,8 @@ module mbf_cordic
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   initial begin
-    assert (PHASE_W == 29 && STEPS <= 14 && STEPS % 2 == 0)
-    else $error("mbf_cordic: angle table is for PHASE_W = 29 and up to 14 even steps");
+    assert (PHASE_W == 29 && STEPS >= 2 && STEPS <= 14)
+    else $error("mbf_cordic: angle table is for PHASE_W = 29 and 2 to 14 steps");
   end
 `endif
 

@@ -370,7 +370,7 @@ package mbf_pkg;
   localparam int COMP_ACC_W = 24;
 
   // Fixed latencies of the back end, used to match the tap path
-  localparam int ROT_LATENCY = 10;
+  localparam int ROT_LATENCY = 16;
   localparam int SUM_LATENCY = 3;
   localparam int BFILT_LATENCY = 14;
   localparam int COMP_LATENCY = 4;

@@ -31,8 +31,8 @@ module mbf_rot
     output product_t     [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] o_prod_q
 );
 
-  // Multiply, quadrant, seven double steps and rounding
-  localparam int LATENCY = 10;
+  // Multiply, quadrant with step 0, thirteen steps and rounding
+  localparam int LATENCY = 16;
   localparam int PROFILE_W = $clog2(NCO_PROFILES);
 
   // --------------------------------------------------------------------------
@@ -171,6 +171,12 @@ module mbf_rot
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // The tap path of the top level is matched to the package figure
+  initial begin
+    assert (LATENCY == ROT_LATENCY)
+    else $error("mbf_rot: latency %0d differs from ROT_LATENCY %0d", LATENCY, ROT_LATENCY);
+  end
+
   logic f1_valid_r;
   marker_t f1_marker_r;
 

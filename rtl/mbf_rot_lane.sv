@@ -47,7 +47,7 @@ module mbf_rot_lane
   assign value = VALUE_W'(scaled_r >>> VALUE_SHIFT);
 
   // --------------------------------------------------------------------------
-  // C2 to C10: rotation
+  // C2 to C16: rotation
   // --------------------------------------------------------------------------
   mbf_cordic #(
       .VALUE_W(VALUE_W),

@@ -27,12 +27,13 @@ module mbf_rot_nco
   localparam int SEGMENT_W = $clog2(NCO_SEGMENTS);
   localparam int OFFSET_W = DEPTH_INDEX_W + 1;
   localparam int PRODUCT_ACC_W = NCO_SLOPE_W + OFFSET_W;
-  localparam int COUNT_W = $clog2(OFFSET_W);
+  localparam int COUNT_W = $clog2(OFFSET_W + 1);
   localparam logic [COUNT_W-1:0] SIGN_BIT = COUNT_W'(OFFSET_W - 1);
 
   typedef enum logic [1:0] {
     SETUP_IDLE,
     SETUP_SELECT,
+    SETUP_FETCH,
     SETUP_MULTIPLY
   } setup_state_e;
 
@@ -68,6 +69,8 @@ module mbf_rot_nco
   logic         [    SEGMENT_W-1:0] shadow_segment;
   logic signed  [     OFFSET_W-1:0] shadow_offset;
   logic signed  [PRODUCT_ACC_W-1:0] product_step;
+  logic                             product_carry;
+  logic                             sign_step_r;
 
   always_comb begin
     shadow_used    = used_mask(i_shadow_segments);
@@ -78,14 +81,18 @@ module mbf_rot_nco
       end
     end
     shadow_offset = $signed({1'b0, setup_start_r}) -
-        $signed({1'b0, i_shadow_segments[shadow_segment].start_sample});
+        $signed({1'b0, i_shadow_segments[setup_segment_r].start_sample});
   end
 
-  // Shift-and-add over the offset bits; the top bit carries negative weight
+  // Shift-and-add over the offset bits; the top bit carries negative weight.
+  // Its subtraction adds the complement and a carry, so that no negation
+  // precedes the adder.
   always_comb begin
-    product_step = '0;
+    product_step  = '0;
+    product_carry = 1'b0;
     if (multiplier_r[0]) begin
-      product_step = (bit_count_r == SIGN_BIT) ? -multiplicand_r : multiplicand_r;
+      product_step  = sign_step_r ? ~multiplicand_r : multiplicand_r;
+      product_carry = sign_step_r;
     end
   end
 
@@ -101,6 +108,7 @@ module mbf_rot_nco
       multiplier_r    <= '0;
       product_r       <= '0;
       bit_count_r     <= '0;
+      sign_step_r     <= 1'b0;
       shadow_freq_r   <= '0;
     end else begin
       // A new setup restarts, since a tap line may start before the last one finished
@@ -113,24 +121,34 @@ module mbf_rot_nco
           SETUP_IDLE: begin
           end
 
+          // Segment search and operand fetch take a cycle each, so that
+          // neither follows the table multiplexer in the same cycle
           SETUP_SELECT: begin
             setup_segment_r <= shadow_segment;
             setup_used_r    <= shadow_used;
-            setup_freq_r    <= i_shadow_segments[shadow_segment].freq;
-            multiplicand_r  <= PRODUCT_ACC_W'(i_shadow_segments[shadow_segment].slope);
-            multiplier_r    <= shadow_offset;
-            product_r       <= '0;
-            bit_count_r     <= '0;
-            setup_state_r   <= SETUP_MULTIPLY;
+            setup_state_r   <= SETUP_FETCH;
           end
 
+          SETUP_FETCH: begin
+            setup_freq_r   <= i_shadow_segments[setup_segment_r].freq;
+            multiplicand_r <= PRODUCT_ACC_W'(i_shadow_segments[setup_segment_r].slope);
+            multiplier_r   <= shadow_offset;
+            product_r      <= '0;
+            bit_count_r    <= '0;
+            sign_step_r    <= SIGN_BIT == '0;
+            setup_state_r  <= SETUP_MULTIPLY;
+          end
+
+          // The last count adds the sum into the frequency a cycle later
           default: begin
-            product_r      <= product_r + product_step;
-            multiplicand_r <= multiplicand_r <<< 1;
-            multiplier_r   <= multiplier_r >> 1;
-            bit_count_r    <= bit_count_r + 1'b1;
-            if (bit_count_r == SIGN_BIT) begin
-              shadow_freq_r <= {setup_freq_r, SLOPE_FRAC'(0)} + ACC_W'(product_r + product_step);
+            bit_count_r <= bit_count_r + 1'b1;
+            sign_step_r <= bit_count_r == SIGN_BIT - 1'b1;
+            if (bit_count_r <= SIGN_BIT) begin
+              product_r      <= product_r + product_step + PRODUCT_ACC_W'(product_carry);
+              multiplicand_r <= multiplicand_r <<< 1;
+              multiplier_r   <= multiplier_r >> 1;
+            end else begin
+              shadow_freq_r <= {setup_freq_r, SLOPE_FRAC'(0)} + ACC_W'(product_r);
               setup_ready_r <= 1'b1;
               setup_state_r <= SETUP_IDLE;
             end
@@ -145,32 +163,49 @@ module mbf_rot_nco
   // --------------------------------------------------------------------------
   // Running frequency and phase
   // --------------------------------------------------------------------------
-  logic         [       ACC_W-1:0] freq_r;
-  logic         [ NCO_PHASE_W-1:0] theta_r;
-  logic         [   SEGMENT_W-1:0] segment_r;
-  logic         [NCO_SEGMENTS-1:0] used_r;
+  typedef struct packed {
+    logic [ACC_W-1:0]     freq;
+    logic [SEGMENT_W-1:0] segment;
+  } advance_t;
 
-  logic         [       ACC_W-1:0] freq_now;
-  logic         [ NCO_PHASE_W-1:0] theta_now;
-  logic         [   SEGMENT_W-1:0] segment_now;
-  logic         [NCO_SEGMENTS-1:0] used_now;
-  nco_segment_t [NCO_SEGMENTS-1:0] segments_now;
-  logic         [   SEGMENT_W-1:0] segment_next;
-  logic                            enter_next;
-  logic         [  NCO_FREQ_W-1:0] omega_now;
+  logic     [       ACC_W-1:0] freq_r;
+  logic     [ NCO_PHASE_W-1:0] theta_r;
+  logic     [   SEGMENT_W-1:0] segment_r;
+  logic     [NCO_SEGMENTS-1:0] used_r;
+  advance_t                    line_advance;
+  advance_t                    start_advance;
+  logic     [  NCO_FREQ_W-1:0] line_omega;
+  logic     [  NCO_FREQ_W-1:0] start_omega;
 
-  // The start beat of a line runs on the shadow values
-  always_comb begin
-    freq_now = i_start ? shadow_freq_r : freq_r;
-    theta_now = i_start ? '0 : theta_r;
-    segment_now = i_start ? setup_segment_r : segment_r;
-    used_now = i_start ? setup_used_r : used_r;
-    segments_now = i_start ? i_shadow_segments : i_line_segments;
-    omega_now = freq_now[ACC_W-1-:NCO_FREQ_W];
-    segment_next = segment_now + 1'b1;
-    enter_next   = (segment_now != SEGMENT_W'(NCO_SEGMENTS - 1)) && used_now[segment_next]
-                && ({1'b0, i_depth} + 1'b1 >= {1'b0, segments_now[segment_next].start_sample});
-  end
+  // Frequency and segment after one sample at depth i_depth
+  function automatic advance_t advance(
+      logic [ACC_W-1:0] freq, logic [SEGMENT_W-1:0] segment, logic [NCO_SEGMENTS-1:0] used,
+      nco_segment_t [NCO_SEGMENTS-1:0] segments, depth_index_t depth);
+    advance_t                 result;
+    logic     [SEGMENT_W-1:0] next;
+    logic                     enter;
+    next = segment + 1'b1;
+    enter = (segment != SEGMENT_W'(NCO_SEGMENTS - 1)) && used[next]
+         && ({1'b0, depth} + 1'b1 >= {1'b0, segments[next].start_sample});
+    if (enter) begin
+      result.freq    = {segments[next].freq, SLOPE_FRAC'(0)};
+      result.segment = next;
+    end else begin
+      result.freq    = freq + ACC_W'(segments[segment].slope);
+      result.segment = segment;
+    end
+    return result;
+  endfunction
+
+  // The start beat of a line runs on the shadow values. Both cases are formed
+  // in full and i_start, which arrives late from the front, picks one at the
+  // registers.
+  assign line_advance = advance(freq_r, segment_r, used_r, i_line_segments, i_depth);
+  assign start_advance = advance(
+      shadow_freq_r, setup_segment_r, setup_used_r, i_shadow_segments, i_depth
+  );
+  assign line_omega = freq_r[ACC_W-1-:NCO_FREQ_W];
+  assign start_omega = shadow_freq_r[ACC_W-1-:NCO_FREQ_W];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -181,15 +216,19 @@ module mbf_rot_nco
       o_omega   <= '0;
       o_theta   <= '0;
     end else if (i_step) begin
-      o_omega   <= omega_now;
-      o_theta   <= theta_now;
-      theta_r   <= theta_now + omega_now;
-      used_r    <= used_now;
-      segment_r <= enter_next ? segment_next : segment_now;
-      if (enter_next) begin
-        freq_r <= {segments_now[segment_next].freq, SLOPE_FRAC'(0)};
+      if (i_start) begin
+        o_omega   <= start_omega;
+        o_theta   <= '0;
+        theta_r   <= start_omega;
+        used_r    <= setup_used_r;
+        segment_r <= start_advance.segment;
+        freq_r    <= start_advance.freq;
       end else begin
-        freq_r <= freq_now + ACC_W'(segments_now[segment_now].slope);
+        o_omega   <= line_omega;
+        o_theta   <= theta_r;
+        theta_r   <= theta_r + line_omega;
+        segment_r <= line_advance.segment;
+        freq_r    <= line_advance.freq;
       end
     end
   end

@@ -10,7 +10,7 @@ module tb_mbf_apod;
   localparam int ZONE = 16;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int SWITCH_LIMIT = 16;
-  localparam int SHUFFLED_SWITCH_LIMIT = 21;
+  localparam int SHUFFLED_SWITCH_LIMIT = 23;
   localparam int ENTRY_GAP = 8;
 
   logic clk = 1'b0;
