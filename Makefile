@@ -22,7 +22,7 @@ LIST_min     = $(RTL_MIN)
 VERILATOR_LINT = verilator --lint-only -Wall --timescale 1ns/1ps lint/verilator.vlt
 SLANG_LINT     = slang --quiet --timescale 1ns/1ps -Wextra
 
-.PHONY: all ci lint test elab test-python accuracy throughput latency image coverage formal mutants synth synth-unit tool-versions clean
+.PHONY: all ci lint test elab test-python scenes accuracy throughput latency image coverage formal mutants synth synth-unit tool-versions clean
 
 all: ci
 
@@ -41,12 +41,29 @@ lint-%:
 # Tests
 # ----------------------------------------------------------------------------
 test: test-python
+	$(MAKE) -j$(JOBS) scenes
 	rm -rf $(BUILD)/test/cov
 	SIM_CMD="$(SIM_CMD)" $(PYTHON) dv/run_tests.py --build $(BUILD)/test \
 	  --seed $(SEED) --jobs $(JOBS) --coverage
 
 test-python:
 	$(PYTHON) -m pytest -q dv/model
+
+# ----------------------------------------------------------------------------
+# Scenes: stimulus and expected lines of the bit-true model
+# ----------------------------------------------------------------------------
+SCENES = linear_7m5_points convex_2m5_c1400_45deg phased_2m5_45deg_near \
+         linear_7m5_plane_compound phased_2m5_diverging linear_7m5_overrange \
+         phased_3m5_accept
+SCENE_DIR = build/scenes
+
+scenes: $(SCENES:%=$(SCENE_DIR)/%/expect.txt) $(SCENE_DIR)/min_linear_7m5_points/expect.txt
+
+$(SCENE_DIR)/%/expect.txt: dv/tests/cases/%.json $(wildcard dv/model/*.py)
+	$(PYTHON) dv/model/mbf_gen.py $< --out $(@D)
+
+$(SCENE_DIR)/min_linear_7m5_points/expect.txt: dv/tests/cases/linear_7m5_points.json $(wildcard dv/model/*.py)
+	$(PYTHON) dv/model/mbf_gen.py $< --minimal --out $(@D)
 
 # ----------------------------------------------------------------------------
 # Elaboration by the synthesis tool's design rules

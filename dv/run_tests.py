@@ -59,9 +59,10 @@ def run(cmd, log, timeout):
                               text=True, timeout=timeout, errors="replace")
         rc, out = proc.returncode, proc.stdout
     except subprocess.TimeoutExpired as exc:
-        rc, out = 124, (exc.stdout or "") + "\nFAIL wall-clock time-out\n"
-        if isinstance(out, bytes):
-            out = out.decode(errors="replace")
+        partial = exc.stdout or ""
+        if isinstance(partial, bytes):
+            partial = partial.decode(errors="replace")
+        rc, out = 124, partial + "\nFAIL wall-clock time-out\n"
     with open(log, "a") as handle:
         handle.write("$ " + " ".join(shlex.quote(c) for c in cmd) + "\n" + out + "\n")
     return rc, out, time.time() - start

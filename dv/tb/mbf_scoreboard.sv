@@ -21,23 +21,27 @@ module mbf_scoreboard
   // --------------------------------------------------------------------------
   // Settings
   // --------------------------------------------------------------------------
-  axi_image_c                      image;
-  logic           [AXI_ADDR_W-1:0] ring_base = '0;
-  int unsigned                     slot_stride = 0;
-  int unsigned                     slot_count = 1;
-  logic           [AXI_ADDR_W-1:0] desc_base = '0;
-  expected_line_t                  expected           [$];
-  longint                          trigger_samples    [$];
-  string                           expect_file = "";
-  bit                              report = 1'b1;
+  axi_image_c                       image;
+  logic            [AXI_ADDR_W-1:0] ring_base = '0;
+  int unsigned                      slot_stride = 0;
+  int unsigned                      slot_count = 1;
+  logic            [AXI_ADDR_W-1:0] desc_base = '0;
+  trigger_record_t                  triggers           [$];
+  expected_line_t                   expected           [$];
+
+  // Trigger sample of each trigger as sent, then of each descriptor once the
+  // lines have been resolved
+  longint                           trigger_samples    [$];
+  string                            expect_file = "";
+  bit                               report = 1'b1;
 
   // --------------------------------------------------------------------------
   // Results
   // --------------------------------------------------------------------------
-  line_record_t                    lines              [$];
-  int                              failures = 0;
-  string                           first_failure = "";
-  int                              replayed = 0;
+  line_record_t                     lines              [$];
+  int                               failures = 0;
+  string                            first_failure = "";
+  int                               replayed = 0;
 
   function automatic void fail(string text);
     failures++;
@@ -55,6 +59,7 @@ module mbf_scoreboard
 
   function automatic void reset_results();
     lines.delete();
+    triggers.delete();
     expected.delete();
     trigger_samples.delete();
     failures = 0;
@@ -146,6 +151,201 @@ module mbf_scoreboard
   endfunction
 
   // --------------------------------------------------------------------------
+  // Expected descriptors from the triggers
+  // --------------------------------------------------------------------------
+  // Compounding groups follow the accumulator rules: one descriptor at the
+  // last member, a COMPOUND token on the held tag when another line breaks an
+  // open group, and a token in a member's place counts as that member.
+  typedef struct {
+    bit             open;
+    int             size;
+    int             length;
+    int             decim;
+    int             member;
+    bit             dropped;
+    line_index_t    index;
+    longint sample;
+  } group_t;
+
+  group_t         group;
+  expected_line_t pending [$];
+  bit             rejected[$];
+
+  function automatic expected_line_t blank_line();
+    expected_line_t want;
+    want.check_outcome = 1'b1;
+    want.complete = 1'b0;
+    want.cause = DROP_NONE;
+    want.check_index = 1'b1;
+    want.index = '0;
+    want.mode = OUT_BEAM;
+    want.beams = 1;
+    want.samples = 0;
+    want.members = 1;
+    want.rejects = 0;
+    want.trigger_sample = 0;
+    return want;
+  endfunction
+
+  function automatic expected_line_t make_line(trigger_record_t record, bit complete,
+                                               drop_cause_e cause, int members = 1);
+    expected_line_t want;
+    want.check_outcome = 1'b1;
+    want.complete = complete;
+    want.cause = complete ? DROP_NONE : cause;
+    want.check_index = 1'b1;
+    want.index = record.result.index;
+    want.mode = record.entry.out_mode;
+    want.beams = int'(record.entry.beams_minus_one) + 1;
+    want.samples = (int'(record.entry.length) + int'(record.entry.decim_minus_one)) /
+        (int'(record.entry.decim_minus_one) + 1);
+    want.members = members;
+    want.rejects = 0;
+    want.trigger_sample = record.sample;
+    return want;
+  endfunction
+
+  function automatic void close_group(drop_cause_e cause);
+    expected_line_t want = blank_line();
+    want.cause = cause;
+    want.index = group.index;
+    want.members = group.member + 1;
+    want.trigger_sample = group.sample;
+    pending.push_back(want);
+    group.open = 1'b0;
+  endfunction
+
+  function automatic void decide(trigger_record_t record);
+    line_entry_t entry = record.entry;
+    int          size = int'(entry.comp_members_minus_one) + 1;
+    int          decim = int'(entry.decim_minus_one) + 1;
+    bit          member_line = (entry.out_mode == OUT_BEAM) && size > 1;
+    bit          next_member;
+
+    // Tokens
+    if (!record.result.accepted) begin
+      if (group.open) begin
+        group.member++;
+        group.index   = record.result.index;
+        group.sample  = record.sample;
+        group.dropped = 1'b1;
+        if (group.member == group.size - 1) close_group(DROP_COMPOUND);
+        return;
+      end
+      pending.push_back(make_line(record, 1'b0, record.result.cause));
+      return;
+    end
+
+    next_member = group.open && member_line && size == group.size &&
+        int'(entry.length) == group.length && decim == group.decim &&
+        int'(entry.comp_member) == group.member + 1;
+    if (group.open && !next_member) close_group(DROP_COMPOUND);
+
+    // Group members
+    if (member_line) begin
+      if (!group.open) begin
+        group.open = 1'b1;
+        group.size = size;
+        group.length = int'(entry.length);
+        group.decim = decim;
+        group.dropped = (entry.comp_member != 0);
+      end
+      group.member = int'(entry.comp_member);
+      group.index  = record.result.index;
+      group.sample = record.sample;
+      group.dropped |= (record.force_cause != DROP_NONE);
+      if (group.member < size - 1) return;
+      if (group.dropped) begin
+        close_group((record.force_cause != DROP_NONE) ? record.force_cause : DROP_COMPOUND);
+      end else begin
+        pending.push_back(make_line(record, 1'b1, DROP_NONE, size));
+        group.open = 1'b0;
+      end
+      return;
+    end
+
+    // Plain and tap lines
+    pending.push_back(make_line(record, record.force_cause == DROP_NONE, record.force_cause));
+  endfunction
+
+  // Descriptors the triggers give when none is rejected as BUSY
+  function automatic int predicted_lines();
+    pending.delete();
+    group = '{default: 0};
+    foreach (triggers[t]) decide(triggers[t]);
+    predicted_lines = pending.size();
+    pending.delete();
+  endfunction
+
+  // Lines up the descriptors found with the triggers. A BUSY descriptor takes
+  // the next run of triggers, which the walk decided but the design rejected.
+  function automatic void resolve(int first_line = 0);
+    int next_trigger = 0;
+    expected.delete();
+    trigger_samples.delete();
+    pending.delete();
+    rejected.delete();
+    foreach (triggers[t]) rejected.push_back(1'b0);
+    group = '{default: 0};
+
+    for (int n = first_line; n < lines.size(); n++) begin
+      if (is_busy(lines[n].desc) && pending.size() == 0) begin
+        expected_line_t want = blank_line();
+        int             rejects = int'(lines[n].desc.overrange_count);
+        want.cause   = DROP_BUSY;
+        want.rejects = rejects;
+        if (next_trigger < triggers.size()) begin
+          want.index = triggers[next_trigger].result.index;
+          want.trigger_sample = triggers[next_trigger].sample;
+        end
+        if (rejects == 0 || next_trigger + rejects > triggers.size()) begin
+          fail($sformatf(
+               "line %0d: BUSY run of %0d with %0d triggers left",
+               n,
+               rejects,
+               triggers.size() - next_trigger
+               ));
+        end
+        for (int t = next_trigger; t < next_trigger + rejects && t < triggers.size(); t++) begin
+          rejected[t] = 1'b1;
+        end
+        next_trigger += rejects;
+        expected.push_back(want);
+        continue;
+      end
+      while (pending.size() == 0 && next_trigger < triggers.size()) begin
+        decide(triggers[next_trigger]);
+        next_trigger++;
+      end
+      if (pending.size() == 0) break;
+      expected.push_back(pending.pop_front());
+    end
+
+    // Triggers left over owe descriptors
+    while (next_trigger < triggers.size()) begin
+      decide(triggers[next_trigger]);
+      next_trigger++;
+    end
+    while (pending.size() > 0) expected.push_back(pending.pop_front());
+    foreach (expected[n]) trigger_samples.push_back(expected[n].trigger_sample);
+  endfunction
+
+  // Early-trigger rule over the triggers taken as lines, after resolve
+  function automatic bit expect_early();
+    longint last_sample = 0;
+    int     last_length = -1;
+    foreach (triggers[t]) begin
+      if (rejected[t] || !triggers[t].result.accepted) continue;
+      if (last_length >= 0 && triggers[t].sample - last_sample < longint'(last_length + 16)) begin
+        return 1'b1;
+      end
+      last_sample = triggers[t].sample;
+      last_length = int'(triggers[t].entry.length);
+    end
+    return 1'b0;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Invariants and expected outcomes
   // --------------------------------------------------------------------------
   function automatic void check_lines(int first_line = 0);
@@ -212,6 +412,20 @@ module mbf_scoreboard
         end
         if (want.check_index && record.desc.index != want.index) begin
           fail($sformatf("line %0d: table index %0d, expected %0d", n, record.desc.index, want.index
+               ));
+        end
+        if (want.cause == DROP_BUSY) begin
+          if (n == first_line || is_busy(lines[n-1].desc)) begin
+            fail($sformatf("line %0d: BUSY descriptor not after a line or token", n));
+          end
+          if (record.desc.overrange_count != want.rejects || record.had_in_progress ||
+              record.desc.sample_count != 0 || record.desc.beams != 1 ||
+              record.desc.members != 1) begin
+            fail($sformatf("line %0d: BUSY descriptor %s", n, descriptor_text(record.desc)));
+          end
+        end
+        if (record.desc.state == DESC_COMPLETE && record.desc.members != want.members) begin
+          fail($sformatf("line %0d: %0d members, expected %0d", n, record.desc.members, want.members
                ));
         end
         if (record.desc.state == DESC_COMPLETE) begin
@@ -323,9 +537,34 @@ module mbf_scoreboard
   // --------------------------------------------------------------------------
   function automatic int check_all(int first_write = 0);
     replay(first_write);
+    resolve();
     check_lines();
     if (expect_file != "") check_expect_file(expect_file);
     return failures;
+  endfunction
+
+  // Lines found in memory, in the format of the expected file
+  function automatic void dump_lines(string name);
+    int handle = $fopen(name, "w");
+    if (handle == 0) begin
+      fail($sformatf("cannot write %s", name));
+      return;
+    end
+    foreach (lines[n]) begin
+      bit complete = (lines[n].desc.state == DESC_COMPLETE);
+      int words = (lines[n].desc.out_mode == OUT_TAP) ? 2 : int'(lines[n].desc.beams);
+      int samples = complete ? int'(lines[n].desc.sample_count) : 0;
+      $fwrite(handle, "L %0d %0d %0d %0d %0d\n", n, lines[n].desc.state, lines[n].desc.cause,
+              samples, words);
+      for (int s = 0; s < samples; s++) begin
+        for (int w = 0; w < words; w++) begin
+          int position = s * words + w;
+          logic [31:0] value = (position < lines[n].words.size()) ? lines[n].words[position] : 'x;
+          $fwrite(handle, "%08x%s", value, (w == words - 1) ? "\n" : " ");
+        end
+      end
+    end
+    $fclose(handle);
   endfunction
 
   // Signed I and Q of one beam and sample of a line

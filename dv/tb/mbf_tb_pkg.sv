@@ -76,6 +76,10 @@ package mbf_tb_pkg;
   localparam int EVENT_LINE_DONE = 0;
   localparam int EVENT_DESC_ERROR = 11;
   localparam int EVENT_EARLY_TRIGGER = 12;
+  localparam int EVENT_TRIGGER_LOST = 13;
+  localparam int EVENT_OVERRANGE = 14;
+  localparam int EVENT_FILTER_SATURATED = 15;
+  localparam int EVENT_COMPOUND_SATURATED = 16;
   localparam int EVENT_SWAP_DONE = 17;
   localparam logic [31:0] EVENT_ALL = 32'h0003_FFFF;
 
@@ -230,6 +234,23 @@ package mbf_tb_pkg;
       words[6+2*b][56:32] = entry.beam[b].direction.cos_v;
     end
     return words;
+  endfunction
+
+  // Word 0 fields, as the sequencer decides on them
+  function automatic line_entry_t decode_line_word0(logic [63:0] word);
+    line_entry_t entry = '0;
+    entry.valid                  = word[0];
+    entry.tx_desc                = word[8:1];
+    entry.tx_model               = tx_model_e'(word[10:9]);
+    entry.beams_minus_one        = word[12:11];
+    entry.decim_minus_one        = word[16:13];
+    entry.out_mode               = out_mode_e'(word[17]);
+    entry.comp_members_minus_one = word[21:18];
+    entry.comp_member            = word[25:22];
+    entry.comp_weight            = word[33:26];
+    entry.length                 = word[49:34];
+    entry.depth_step             = word[63:50];
+    return entry;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -482,7 +503,23 @@ package mbf_tb_pkg;
     out_mode_e   mode;
     int          beams;
     int          samples;
+    int          members;
+    int          rejects;
     longint      trigger_sample;
   } expected_line_t;
+
+  // One trigger sent while enabled, with the walk's decision and the entry
+  // it was decided on. A test sets force_cause for a drop that the design
+  // reports further down, such as an ADC gap or an AXI error.
+  typedef struct {
+    longint sample;
+    walk_result_t   result;
+    line_entry_t    entry;
+    drop_cause_e    force_cause;
+  } trigger_record_t;
+
+  function automatic bit is_busy(descriptor_t desc);
+    return desc.state == DESC_DROPPED && desc.cause == DROP_BUSY;
+  endfunction
 
 endpackage

@@ -219,6 +219,7 @@ module mbf_tb_top
   int                           log_start = 0;
   int                           log_scanned = 0;
   int                           finals_seen = 0;
+  logic        [          31:0] events_ignored = '0;
 
   // Element position of a probe element, centred linear array
   function automatic real element_x(int element);
@@ -400,23 +401,22 @@ module mbf_tb_top
   // --------------------------------------------------------------------------
   // Firings
   // --------------------------------------------------------------------------
-  // Schedules a trigger and, with it, the expected descriptor from the walk
+  // Schedules a trigger and records the decision of the walk model
   task automatic fire(longint sample, tx_desc_t desc);
-    walk_result_t   result = walk.trigger(desc);
-    expected_line_t want;
-    want.check_outcome = 1'b1;
-    want.complete = result.accepted;
-    want.cause = result.cause;
-    want.check_index = 1'b1;
-    want.index = result.index;
-    want.mode = entries[result.index].out_mode;
-    want.beams = int'(entries[result.index].beams_minus_one) + 1;
-    want.samples = entry_samples(entries[result.index]);
-    want.trigger_sample = sample;
-    u_scoreboard.expected.push_back(want);
+    trigger_record_t record;
+    record.sample = sample;
+    record.result = walk.trigger(desc);
+    record.entry = entries[record.result.index];
+    record.force_cause = DROP_NONE;
+    u_scoreboard.triggers.push_back(record);
     u_scoreboard.trigger_samples.push_back(sample);
     u_tx.fire_at(sample, desc);
   endtask
+
+  // Drop that the design reports below the sequencer for trigger n
+  function automatic void force_drop(int n, drop_cause_e cause);
+    u_scoreboard.triggers[n].force_cause = cause;
+  endfunction
 
   // Point echo on the beam axis at the given depth, starting at the trigger
   task automatic echo_point(longint sample, real target_x, real depth, real amplitude = 2000.0);
@@ -495,12 +495,15 @@ module mbf_tb_top
         want_events[event_bit(u_scoreboard.expected[n].cause)] = 1'b1;
       end
     end
+    want_events[EVENT_EARLY_TRIGGER] = u_scoreboard.expect_early();
     read_reg(REG_LINE_COUNT, value);
     if (value != complete) test_fail($sformatf("LINE_COUNT %0d, expected %0d", value, complete));
     read_reg(REG_DROP_COUNT, value);
     if (value != dropped) test_fail($sformatf("DROP_COUNT %0d, expected %0d", value, dropped));
     read_reg(REG_EVENTS, value);
     value[EVENT_SWAP_DONE] = 1'b0;
+    value &= ~events_ignored;
+    want_events &= ~events_ignored;
     if (value != want_events) begin
       test_fail($sformatf("EVENTS 0x%08h, expected 0x%08h", value, want_events));
     end
@@ -584,6 +587,8 @@ module mbf_tb_top
   `include "mbf_test_lines.svh"
   `include "mbf_test_errors.svh"
   `include "mbf_test_reset.svh"
+  `include "mbf_test_scene.svh"
+  `include "mbf_test_review.svh"
   `include "mbf_test_perf.svh"
 
   initial begin
@@ -596,19 +601,30 @@ module mbf_tb_top
              HAS_TAP, HAS_WAVE_TX);
 
     case (test_name)
-      "reg_reset":       test_reg_reset();
-      "apb_after_reset": test_apb_after_reset();
-      "one_beam":        test_one_beam();
-      "four_beams":      test_four_beams();
-      "back_to_back":    test_back_to_back();
-      "drop_mismatch":   test_drop_mismatch();
-      "walk_restart":    test_walk_restart();
-      "axi_error":       test_axi_error();
-      "ring4":           test_ring4();
-      "reset_mid":       test_reset_mid();
-      "tap_after_beam":  test_tap_after_beam();
-      "full_rate":       test_full_rate();
-      "adc_gap":         test_adc_gap();
+      "reg_reset":         test_reg_reset();
+      "apb_after_reset":   test_apb_after_reset();
+      "one_beam":          test_one_beam();
+      "four_beams":        test_four_beams();
+      "back_to_back":      test_back_to_back();
+      "drop_mismatch":     test_drop_mismatch();
+      "walk_restart":      test_walk_restart();
+      "axi_error":         test_axi_error();
+      "ring4":             test_ring4();
+      "reset_mid":         test_reset_mid();
+      "tap_after_beam":    test_tap_after_beam();
+      "full_rate":         test_full_rate();
+      "adc_gap":           test_adc_gap();
+      "scene":             test_scene();
+      "swap_queued":       test_swap_queued();
+      "swap_in_group":     test_swap_in_group();
+      "recurring_entry0":  test_recurring_entry0();
+      "busy_storm":        test_busy_storm();
+      "inprogress_error":  test_inprogress_error();
+      "compound8":         test_compound8();
+      "compound_then_tap": test_compound_then_tap();
+      "near_field":        test_near_field();
+      "window_drop":       test_window_drop();
+      "reset_axi_burst":   test_reset_axi_burst();
       default: begin
         bit found;
         run_perf_test(test_name, found);

@@ -57,7 +57,7 @@ task automatic test_walk_restart();
     sample += SHORT_INTERVAL;
   end
 
-  wait_lines(u_scoreboard.expected.size());
+  wait_lines(u_scoreboard.predicted_lines());
   check_scoreboard();
 
   // The last frame must be back in step
@@ -89,8 +89,7 @@ task automatic test_axi_error();
   for (int n = 0; n < LINES; n++) begin
     fire_with_echo(first + longint'(n) * SHORT_INTERVAL, 8'd4, 12.0e-3);
   end
-  u_scoreboard.expected[BAD_LINE].complete = 1'b0;
-  u_scoreboard.expected[BAD_LINE].cause = DROP_AXI;
+  force_drop(BAD_LINE, DROP_AXI);
 
   wait_lines(LINES);
   if (u_axi.error_responses != 1)
@@ -128,9 +127,8 @@ task automatic test_adc_gap();
   for (int n = 0; n < LINES; n++) begin
     fire_with_echo(first + longint'(n) * SHORT_INTERVAL, 8'd4, 12.0e-3);
   end
-  u_scoreboard.expected[BAD_LINE].complete = 1'b0;
-  u_scoreboard.expected[BAD_LINE].cause = DROP_ADC;
-  u_adc.gap_index = first + longint'(BAD_LINE * SHORT_INTERVAL + LINE_START_SAMPLE);
+  force_drop(BAD_LINE, DROP_ADC);
+  u_adc.gap_index  = first + longint'(BAD_LINE * SHORT_INTERVAL + LINE_START_SAMPLE);
   u_adc.gap_cycles = 5;
 
   wait_lines(LINES);
