@@ -159,8 +159,21 @@ module mbf_regs_ram
     end
   end
 
-  assign o_seq_lt_rdata   = lt_rdata;
-  assign o_seq_lt_written = lt_we[0] || lt_we[1];
+  // --------------------------------------------------------------------------
+  // Sequencer word 0: writes to the walk entry are forwarded
+  // --------------------------------------------------------------------------
+  // A write granted in the sequencer's read-data cycle lands after the read,
+  // so it is merged into the data the sequencer captures. Writes elsewhere in
+  // the table cannot change its prefetch and are not reported.
+  logic [1:0] seq_hit;
+
+  for (genvar b = 0; b < 2; b++) begin : g_seq_word
+    assign seq_hit[b] = lt_we[b] && (apb_index == i_seq_lt_index) && (apb_word == '0);
+    assign o_seq_lt_rdata[b] = seq_hit[b] ? ((lt_rdata[b] & ~lt_wmask) | (lt_wdata & lt_wmask))
+        : lt_rdata[b];
+  end
+
+  assign o_seq_lt_written = seq_hit[0] || seq_hit[1];
 
   // --------------------------------------------------------------------------
   // Geometry: both banks share one position and one normal memory
@@ -310,6 +323,13 @@ module mbf_regs_ram
   a_lt_rvalid_latency :
   assert property (p_lt_rvalid_latency)
   else $error("mbf_regs_ram: line-table data without a grant two cycles before");
+
+  property p_seq_read_first;
+    @(posedge i_clk) disable iff (!i_rst_n) i_seq_lt_req |-> !(lt_we[0] || lt_we[1]);
+  endproperty
+  a_seq_read_first :
+  assert property (p_seq_read_first)
+  else $error("mbf_regs_ram: line-table write in a sequencer request cycle");
 
   property p_write_single;
     @(posedge i_clk) disable iff (!i_rst_n) !(lt_we[0] && lt_we[1]);

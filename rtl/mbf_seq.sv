@@ -147,8 +147,11 @@ module mbf_seq
   logic        [1:0][63:0] fetch_word_r;
   logic                    invalidate;
 
-  // Any line-table write may hit the prefetched words, so it forces a new read
-  assign invalidate     = decide || i_seq_lt_written || i_walk_we;
+  // A write to word 0 of the walk entry that lands in the read-data cycle is
+  // already merged into the data. One that lands on a held prefetch forces a
+  // new read, yet a decision in that cycle may use the held words, because the
+  // write can only target a bank that is neither active nor pending.
+  assign invalidate     = decide || i_walk_we || (i_seq_lt_written && fetch_valid_r);
   assign o_seq_lt_req   = !fetch_valid_r && !fetch_busy_r;
   assign o_seq_lt_index = walk_r;
 
@@ -255,8 +258,7 @@ module mbf_seq
 
   // Firing-interval rule against the previous accepted line
   assign since_previous = head.timestamp - previous_ts_r;
-  assign early = previous_valid_r
-      && (since_previous < TIME_W'(previous_len_r) + SWITCH_CYCLES);
+  assign early = previous_valid_r && (since_previous < TIME_W'(previous_len_r) + SWITCH_CYCLES);
 
   assign queue_room = i_free_valid && (queue_count_r != (QUEUE_PTR_W + 1)'(QUEUE_DEPTH));
   assign accept = decide && queue_room;

@@ -512,31 +512,33 @@ module tb_mbf_regs;
   // --------------------------------------------------------------------------
   // Delay engine and sequencer port models
   // --------------------------------------------------------------------------
-  bit              traffic_on = 1'b0;
-  bit              hold_sequencer = 1'b0;
-  int              lt_checks = 0;
-  int              geo_checks = 0;
-  int              seq_checks = 0;
-  int              lt_stalls = 0;
-  logic     [63:0] lt_expected;
-  logic     [63:0] lt_expected_known;
-  element_t        geo_expected;
-  logic     [ 3:0] geo_expected_known;
-  logic     [63:0] seq_expected          [2];
-  logic     [63:0] seq_expected_known    [2];
-  bit              lt_pending = 1'b0;
-  bit              lt_granted = 1'b0;
-  bit              entry0_open = 1'b0;
-  logic     [63:0] lt_granted_data;
-  logic     [63:0] lt_granted_known;
-  bit              geo_pending = 1'b0;
-  bit              seq_pending = 1'b0;
+  bit                 traffic_on = 1'b0;
+  bit                 hold_sequencer = 1'b0;
+  bit                 seq_refetch = 1'b0;
+  int                 lt_checks = 0;
+  int                 geo_checks = 0;
+  int                 seq_checks = 0;
+  int                 lt_stalls = 0;
+  logic        [63:0] lt_expected;
+  logic        [63:0] lt_expected_known;
+  element_t           geo_expected;
+  logic        [ 3:0] geo_expected_known;
+  logic        [63:0] seq_expected          [2];
+  logic        [63:0] seq_expected_known    [2];
+  bit                 lt_pending = 1'b0;
+  bit                 lt_granted = 1'b0;
+  bit                 entry0_open = 1'b0;
+  logic        [63:0] lt_granted_data;
+  logic        [63:0] lt_granted_known;
+  bit                 geo_pending = 1'b0;
+  bit                 seq_pending = 1'b0;
+  line_index_t        seq_expected_index;
 
   always @(posedge clk) begin
     if (!rst_n || !traffic_on) begin
       lt_req     <= 1'b0;
       geo_req    <= 1'b0;
-      seq_lt_req <= hold_sequencer;
+      seq_lt_req <= seq_refetch ? (!seq_lt_req && ($urandom_range(0, 3) != 0)) : hold_sequencer;
     end else begin
       if (!lt_req || lt_gnt) begin
         lt_req   <= ($urandom_range(0, 99) < 40);
@@ -594,6 +596,8 @@ module tb_mbf_regs;
       end
       if (seq_pending) begin
         for (int b = 0; b < 2; b++) begin
+          // A write landing in the data cycle is forwarded to the sequencer
+          if (line_write_open(1'(b), seq_expected_index, '0)) seq_expected_known[b] = '0;
           if (((seq_lt_rdata[b] ^ seq_expected[b]) & seq_expected_known[b]) !== 0) begin
             fail($sformatf(
                  "sequencer word 0 bank %0d = %h, expected %h", b, seq_lt_rdata[b], seq_expected[b]
@@ -631,6 +635,7 @@ module tb_mbf_regs;
         if (geo_write_open(geo_bank, geo_element)) geo_expected_known = '0;
       end
       if (seq_pending) begin
+        seq_expected_index = seq_lt_index;
         for (int b = 0; b < 2; b++) begin
           seq_expected[b]       = lt_model[b][seq_lt_index][0];
           seq_expected_known[b] = lt_known[b][seq_lt_index][0];
@@ -643,6 +648,55 @@ module tb_mbf_regs;
       geo_pending = 1'b0;
       seq_pending = 1'b0;
     end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sequencer word 0 with writes landing in its read-data cycle
+  // --------------------------------------------------------------------------
+  // A table write lands in the first cycle of its transfer without a
+  // sequencer request. Word 0 of the requested entry must show every write
+  // landed before the data cycle and the one landing in it.
+  logic [1:0][63:0] word0_model;
+  bit               write_landed = 1'b0;
+  bit               seq_read_r = 1'b0;
+  int               merged_checks = 0;
+  int               written_pulses = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && seq_refetch) begin
+      bit          land;
+      bit          hit;
+      logic        bank;
+      logic [63:0] mask;
+      logic [63:0] merged[2];
+      land = psel && pwrite && (paddr[17:16] == 2'b01) && !write_landed && !seq_lt_req;
+      hit  = land && (paddr[14:7] == seq_lt_index) && (paddr[6:3] == 4'h0);
+      bank = paddr[15];
+      mask = paddr[2] ? {strobe_mask(pstrb), 32'h0} : {32'h0, strobe_mask(pstrb)};
+      for (int b = 0; b < 2; b++) begin
+        merged[b] = word0_model[b];
+        if (hit && (bank == 1'(b))) merged[b] = (merged[b] & ~mask) | ({pwdata, pwdata} & mask);
+      end
+      if (seq_lt_written !== hit)
+        fail($sformatf("sequencer written flag %b, expected %b", seq_lt_written, hit));
+      if (seq_read_r) begin
+        for (int b = 0; b < 2; b++) begin
+          if (seq_lt_rdata[b] !== merged[b]) begin
+            fail($sformatf(
+                 "sequencer word 0 bank %0d = %h, expected %h", b, seq_lt_rdata[b], merged[b]));
+          end
+        end
+        if (hit) merged_checks++;
+      end
+      if (hit) written_pulses++;
+      word0_model[0] = merged[0];
+      word0_model[1] = merged[1];
+      if (psel && penable && pready) write_landed = 1'b0;
+      else if (land) write_landed = 1'b1;
+    end else begin
+      write_landed = 1'b0;
+    end
+    seq_read_r = seq_refetch && seq_lt_req;
   end
 
   // Exported flop tables against the model
@@ -1236,6 +1290,39 @@ module tb_mbf_regs;
     reg_check(18'h00028, 32'h1);
     table_access(1'b1, 18'h18000, 32'h1234_5678, 4'hF);
     table_access(1'b0, 18'h18000, 0, 4'h0);
+
+    // ------------------------------------------------------------------------
+    // Back-to-back shadow writes against a refetching sequencer
+    // ------------------------------------------------------------------------
+    begin
+      int          bank;
+      line_index_t index;
+      bank = !model_active[TABLE_LINE];
+      index = line_index_t'($urandom_range(0, LINE_ENTRIES - 1));
+      seq_lt_index = index;
+      table_access(1'b1, 18'h10000 + 18'(bank * 18'h8000) + 18'(index * 128), $urandom, 4'hF);
+      table_access(1'b1, 18'h10000 + 18'(bank * 18'h8000) + 18'(index * 128) + 18'h4, $urandom,
+                   4'hF);
+      word0_model[bank]  = lt_model[bank][index][0];
+      word0_model[!bank] = 'x;
+      @(negedge clk);
+      seq_refetch = 1'b1;
+      for (int k = 0; k < 300; k++) begin
+        logic [17:0] addr;
+        addr = 18'h10000 + 18'(bank * 18'h8000) + 18'(index * 128) + 18'($urandom_range(0, 1) * 4);
+        if ($urandom_range(0, 3) == 0) begin
+          addr = 18'h10000 + 18'(bank * 18'h8000) + 18'($urandom_range(0, LINE_ENTRIES - 1) * 128) +
+              18'($urandom_range(0, 31) * 4);
+        end
+        table_access(1'b1, addr, $urandom, 4'($urandom_range(1, 15)));
+      end
+      @(posedge clk);
+      seq_refetch = 1'b0;
+      $display("INFO tb_mbf_regs word-0 writes %0d, %0d merged into a sequencer read",
+               written_pulses, merged_checks);
+      if ((merged_checks < 20) || (written_pulses < 100))
+        fail("too few word-0 writes on the sequencer");
+    end
 
     $display("INFO tb_mbf_regs line reads %0d geometry reads %0d word-0 reads %0d stalls %0d",
              lt_checks, geo_checks, seq_checks, lt_stalls);

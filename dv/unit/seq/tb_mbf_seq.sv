@@ -13,6 +13,9 @@ module tb_mbf_seq #(
   localparam int RANDOM_FIRINGS = 1500;
   localparam int TABLE_ENTRIES = 16;
   localparam int DECIDE_CYCLES = 10;
+  localparam int FIRING_INTERVAL = 17;
+  localparam int LOAD_ROUNDS = 4;
+  localparam int LOAD_WRITES = 160;
 
   // --------------------------------------------------------------------------
   // DUT: register file, sequencer and context store as the top connects them
@@ -431,6 +434,26 @@ module tb_mbf_seq #(
   end
 
   // --------------------------------------------------------------------------
+  // Lost triggers and prefetch write coverage
+  // --------------------------------------------------------------------------
+  int lost_count = 0;
+  int table_writes = 0;
+  int merged_writes = 0;
+  int refetch_writes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (trigger_lost) begin
+        lost_count++;
+        fail("trigger lost");
+      end
+      if (u_regs.u_ram.lt_we != '0) table_writes++;
+      if (seq_lt_written && u_seq.fetch_busy_r) merged_writes++;
+      if (seq_lt_written && u_seq.fetch_valid_r) refetch_writes++;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // APB master, driven at the falling edge
   // --------------------------------------------------------------------------
   task automatic apb(input bit write, input logic [17:0] addr, input logic [31:0] data,
@@ -638,6 +661,84 @@ module tb_mbf_seq #(
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     run_test();
   end
+
+  // --------------------------------------------------------------------------
+  // Table loads during a scan
+  // --------------------------------------------------------------------------
+  bit loading;
+
+  // Back-to-back writes to the shadow bank, half of them to the walk entry
+  task automatic load_shadow(int writes);
+    int bank = !m_active[TABLE_LINE];
+    int k = 0;
+    while (k < writes) begin
+      int pick = $urandom_range(0, 3);
+      if (pick < 2) begin
+        write_entry(bank, m_walk, plain(110 + $urandom_range(0, 40), 1));
+        k += 2;
+      end else if (pick == 2) begin
+        write_entry(bank, $urandom_range(0, TABLE_ENTRIES - 1), plain(110 + $urandom_range(0, 40), 1
+                    ));
+        k += 2;
+      end else begin
+        reg_write(18'h10000 + 18'(bank * 18'h8000) + 18'($urandom_range(0, TABLE_ENTRIES - 1
+                  ) * 128) + 18'($urandom_range(2, 31) * 4), $urandom);
+        k++;
+      end
+    end
+    loading = 1'b0;
+  endtask
+
+  // Triggers at the firing-interval rule of length-1 entries, each decided
+  // before the next
+  task automatic fire_paced();
+    while (loading) begin
+      int desc;
+      timestamp_t ts;
+      int gaps;
+      desc = ($urandom_range(0, 9) < 8) ? table_model[m_active[TABLE_LINE]][m_walk].desc :
+          $urandom_range(0, 255);
+      gaps = $urandom_range(0, 255);
+      @(posedge clk);
+      tx_trigger <= 1'b1;
+      tx_desc    <= tx_desc_t'(desc);
+      gap_count  <= 8'(gaps);
+      @(negedge clk);
+      ts = sample_count;
+      model_trigger(desc, ts, gaps);
+      @(posedge clk);
+      tx_trigger <= 1'b0;
+      repeat (FIRING_INTERVAL - 2) @(posedge clk);
+      @(negedge clk);
+      if (m_alloc_expected.size() != 0) fail("paced trigger not decided within its interval");
+      if (walk_pos !== line_index_t'(m_walk)) begin
+        fail($sformatf("walk %0d, expected %0d", walk_pos, m_walk));
+      end
+    end
+  endtask
+
+  // Rewrites the low half of word 0 of the new walk entry so that the write
+  // lands in the read-data cycle of the prefetch that follows a decision
+  task automatic write_in_read_cycle(int bank, int desc);
+    entry_t        e;
+    logic   [63:0] w;
+    @(posedge clk iff u_seq.decide);
+    e = table_model[bank][m_walk];
+    e.desc = desc;
+    w = encode(e);
+    reg_write(18'h10000 + 18'(bank * 18'h8000) + 18'(m_walk * 128), w[31:0]);
+    table_model[bank][m_walk] = e;
+  endtask
+
+  task automatic pop_paced();
+    while (loading || (m_queue.size() != 0)) begin
+      @(negedge clk);
+      if (req_valid && (m_queue.size() != 0)) begin
+        pop_one();
+        release_done();
+      end
+    end
+  endtask
 
   task automatic load_frame(int bank, int descs[$]);
     foreach (descs[i]) write_entry(bank, i, plain(descs[i]));
@@ -921,6 +1022,73 @@ module tb_mbf_seq #(
     if (m_pending != 0) fail("frame swap still pending");
 
     // ------------------------------------------------------------------------
+    // Shadow loads during a scan: writes every two cycles, triggers at the
+    // firing-interval rule, then the loaded bank swapped in
+    // ------------------------------------------------------------------------
+    set_enable(1'b0);
+    for (int i = 0; i < TABLE_ENTRIES; i++)
+      write_entry(!m_active[TABLE_LINE], i, plain(110 + i, 1));
+    request_swap(4'b0001, 4'b0000);
+    set_frame(TABLE_ENTRIES);
+    set_enable(1'b1);
+    m_busy_count = 0;
+    begin
+      int paced_start = alloc_count;
+      int writes_start = table_writes;
+      int cycle_start = cycle;
+      for (int round = 0; round < LOAD_ROUNDS; round++) begin
+        int bank;
+        int desc;
+        int merged_start;
+        repeat (3) @(posedge clk);
+        loading = 1'b1;
+        fork
+          load_shadow(LOAD_WRITES);
+          fire_paced();
+          pop_paced();
+        join
+        drain();
+
+        // Word 0 of the walk entry rewritten while the prefetch is held
+        bank = !m_active[TABLE_LINE];
+        repeat (4) @(posedge clk);
+        desc = 160 + round;
+        write_entry(bank, m_walk, plain(desc, 1));
+        request_swap(4'b0001, 4'b0000);
+        fire(desc, FIRING_INTERVAL - 1);
+        if (m_queue.size() != 0 && m_queue[m_queue.size()-1].token) begin
+          fail("rewritten walk entry not used after the swap");
+        end
+        drain();
+
+        // Rewritten in the read-data cycle of the prefetch
+        repeat (3) @(posedge clk);
+        bank = !m_active[TABLE_LINE];
+        merged_start = merged_writes;
+        fork
+          fire(table_model[m_active[TABLE_LINE]][m_walk].desc, FIRING_INTERVAL - 1);
+          write_in_read_cycle(bank, 170 + round);
+        join
+        if (merged_writes != merged_start + 1) fail("write missed the prefetch read-data cycle");
+        request_swap(4'b0001, 4'b0000);
+        fire(170 + round, FIRING_INTERVAL - 1);
+        if (m_queue.size() != 0 && m_queue[m_queue.size()-1].token) begin
+          fail("merged walk entry not used after the swap");
+        end
+        drain();
+      end
+      $display(
+          "INFO tb_mbf_seq shadow loads: %0d decisions, %0d table writes in %0d cycles, %0d merged, %0d refetched",
+          alloc_count - paced_start, table_writes - writes_start, cycle - cycle_start,
+          merged_writes, refetch_writes);
+      if (2 * (table_writes - writes_start) < (cycle - cycle_start) / 2)
+        fail("table writes too sparse");
+      if (merged_writes == 0) fail("no write merged into a prefetch read");
+      if (refetch_writes == 0) fail("no write to a held prefetch");
+      if (m_busy_count != 0) fail("BUSY during shadow loads");
+    end
+
+    // ------------------------------------------------------------------------
     // Random firings against the model
     // ------------------------------------------------------------------------
     set_enable(1'b0);
@@ -970,6 +1138,7 @@ module tb_mbf_seq #(
     $display("INFO tb_mbf_seq allocations %0d busy %0d early %0d sequence %0d config %0d",
              alloc_count, m_busy_count, m_early_count, m_token_count[DROP_SEQUENCE],
              m_token_count[DROP_CONFIG]);
+    if (lost_count != 0) fail($sformatf("%0d triggers lost", lost_count));
     if (errors != 0) begin
       $display("FAIL tb_mbf_seq %0d errors", errors);
       $fatal(1, "tb_mbf_seq failed");
