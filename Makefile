@@ -26,7 +26,7 @@ SLANG_LINT     = slang --quiet --timescale 1ns/1ps -Wextra
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab coverage formal mutants
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -44,7 +44,7 @@ test: test-python
 	$(MAKE) -j$(JOBS) scenes
 	rm -rf $(BUILD)/test/cov
 	SIM_CMD="$(SIM_CMD)" $(PYTHON) dv/run_tests.py --build $(BUILD)/test \
-	  --seed $(SEED) --jobs $(JOBS) --coverage
+	  --seed $(SEED) --jobs $(JOBS) --timeout 1800 --coverage
 
 test-python:
 	$(PYTHON) -m pytest -q dv/model

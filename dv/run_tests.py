@@ -14,7 +14,6 @@ import os
 import re
 import shlex
 import subprocess
-import threading
 import hashlib
 import sys
 import time
@@ -77,10 +76,8 @@ def run_sim(test, args, build):
     return judge(rc, out), secs, log
 
 
-BUILD_LOCKS = {}
 BUILD_RESULTS = {}
 BUILD_STARTED = {}
-BUILD_GUARD = threading.Lock()
 
 
 def build_key(test, args):
@@ -89,39 +86,46 @@ def build_key(test, args):
     return hashlib.sha1(" ".join(words).encode()).hexdigest()[:12]
 
 
+def build_dir(test, args, build):
+    return os.path.join(build, "vl", f"{test['top']}_{build_key(test, args)}")
+
+
+def build_verilator(test, args, build):
+    """One Verilator build, shared by every test with the same key."""
+    key = build_key(test, args)
+    mdir = build_dir(test, args, build)
+    log = os.path.join(build, "vl", f"{test['top']}_{key}.build.log")
+    os.makedirs(mdir, exist_ok=True)
+    open(log, "w").close()
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+           "-Wno-style", "--timescale", "1ns/1ps", "-j", "4", "--output-split", "20000",
+           "--output-split-cfuncs", "2000", "--top-module", test["top"],
+           "-f", test["filelist"], "-Mdir", mdir, "-o", "sim",
+           "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"] + test["params"]
+    if args.coverage:
+        cmd += ["--coverage-line", "--coverage-user"]
+    BUILD_STARTED[key] = time.time()
+    rc, _, secs = run(cmd, log, args.timeout)
+    BUILD_RESULTS[key] = rc
+    return rc == 0, secs, log
+
+
 def run_verilator(test, args, build):
     log = os.path.join(build, f"{test['name']}.vl.log")
     open(log, "w").close()
     key = build_key(test, args)
-    mdir = os.path.join(build, "vl", f"{test['top']}_{key}")
-    with BUILD_GUARD:
-        lock = BUILD_LOCKS.setdefault(key, threading.Lock())
+    mdir = build_dir(test, args, build)
     cov_file = os.path.join(build, "cov", test["name"] + ".dat")
     if args.coverage and os.path.exists(cov_file):
         os.remove(cov_file)
-    secs = 0.0
-    with lock:
-        if key not in BUILD_RESULTS:
-            os.makedirs(mdir, exist_ok=True)
-            cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-                   "-Wno-style", "--timescale", "1ns/1ps", "-j", "2", "--top-module", test["top"],
-                   "-f", test["filelist"], "-Mdir", mdir, "-o", "sim",
-                   "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"] + test["params"]
-            if args.coverage:
-                cmd += ["--coverage-line", "--coverage-user"]
-            BUILD_STARTED[key] = time.time()
-            rc, out, secs = run(cmd, log, args.timeout)
-            BUILD_RESULTS[key] = rc
-        elif BUILD_RESULTS[key] != 0:
-            with open(log, "a") as handle:
-                handle.write("shared Verilator build failed, see the first test of this build\n")
-    if BUILD_RESULTS[key] != 0:
-        return False, secs, log
-    binary = os.path.join(mdir, "sim")
-    cmd = [binary, f"+verilator+seed+{args.seed}"] + test["plusargs"]
+    if BUILD_RESULTS.get(key) != 0:
+        with open(log, "a") as handle:
+            handle.write(f"FAIL Verilator build failed, see vl/{test['top']}_{key}.build.log\n")
+        return False, 0.0, log
+    cmd = [os.path.join(mdir, "sim"), f"+verilator+seed+{args.seed}"] + test["plusargs"]
     if args.coverage:
         cmd.append(f"+verilator+coverage+file+{cov_file}")
-    rc, out, more = run(cmd, log, args.timeout)
+    rc, out, secs = run(cmd, log, args.timeout)
     passed = judge(rc, out)
 
     # A failing run earns no coverage. A passing one is dated to its build,
@@ -131,7 +135,7 @@ def run_verilator(test, args, build):
             os.utime(cov_file, (BUILD_STARTED[key], BUILD_STARTED[key]))
         else:
             os.remove(cov_file)
-    return passed, secs + more, log
+    return passed, secs, log
 
 
 def main():
@@ -165,18 +169,36 @@ def main():
             jobs.append((test, kind))
 
     results = []
+
+    def report(test, kind, outcome):
+        passed, secs, log = outcome
+        state = "PASS" if passed else ("KNOWN-FAIL" if test["known"] else "FAIL")
+        print(f"{state:10s} {test['name']:28s} {kind:3s} {secs:7.1f}s  {os.path.relpath(log, ROOT)}",
+              flush=True)
+        results.append((test, kind, passed))
+
+    # Simulator runs and Verilator builds first, then the Verilator runs
+    builds = {}
+    for test, kind in jobs:
+        if kind == "vl":
+            builds.setdefault(build_key(test, args), test)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        for test in builds.values():
+            futures[pool.submit(build_verilator, test, args, args.build)] = None
+        for test, kind in jobs:
+            if kind == "sim":
+                futures[pool.submit(run_sim, test, args, args.build)] = (test, kind)
+        for future in concurrent.futures.as_completed(futures):
+            if futures[future] is not None:
+                report(*futures[future], future.result())
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {}
         for test, kind in jobs:
-            func = run_sim if kind == "sim" else run_verilator
-            futures[pool.submit(func, test, args, args.build)] = (test, kind)
+            if kind == "vl":
+                futures[pool.submit(run_verilator, test, args, args.build)] = (test, kind)
         for future in concurrent.futures.as_completed(futures):
-            test, kind = futures[future]
-            passed, secs, log = future.result()
-            state = "PASS" if passed else ("KNOWN-FAIL" if test["known"] else "FAIL")
-            print(f"{state:10s} {test['name']:28s} {kind:3s} {secs:7.1f}s  {os.path.relpath(log, ROOT)}",
-                  flush=True)
-            results.append((test, kind, passed))
+            report(*futures[future], future.result())
 
     passed = sum(1 for _, _, p in results if p)
     failed = sum(1 for t, _, p in results if not p and not t["known"])
