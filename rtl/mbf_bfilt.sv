@@ -156,10 +156,19 @@ module mbf_bfilt
     end
 
     // stage 2, line settings
-    count2_r   <= i_line_cfg[lookup_tag].length - LINE_LEN_W'(1);
-    decim2_r   <= i_line_cfg[lookup_tag].decim_minus_one;
-    beams2_r   <= i_line_cfg[lookup_tag].beams_minus_one;
-    bank2_r    <= i_line_ctx[lookup_tag].banks[TABLE_FILT];
+    // A token takes zero settings, because the delay engine never writes the
+    // settings of a rejected line and its tag may hold none.
+    if (in_marker_r[1].token) begin
+      count2_r <= '0;
+      decim2_r <= '0;
+      beams2_r <= '0;
+      bank2_r  <= 1'b0;
+    end else begin
+      count2_r <= i_line_cfg[lookup_tag].length - LINE_LEN_W'(1);
+      decim2_r <= i_line_cfg[lookup_tag].decim_minus_one;
+      beams2_r <= i_line_cfg[lookup_tag].beams_minus_one;
+      bank2_r  <= i_line_ctx[lookup_tag].banks[TABLE_FILT];
+    end
 
     // stage 3, quotient by reciprocal
     count3_r   <= count2_r;
@@ -467,6 +476,15 @@ module mbf_bfilt
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(
       control_valid, LATENCY - CTRL_STAGE
   ));
+
+  // Cover points
+  c_bfilt_saturation :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_event.valid && o_event.flags.filter_saturated);
+  c_bfilt_line_r1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) first && decim4_r == DECIM_W'(0));
+  c_bfilt_line_r16 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) first && decim4_r == DECIM_W'(15));
 `endif
 
 endmodule

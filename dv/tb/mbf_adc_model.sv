@@ -56,6 +56,7 @@ module mbf_adc_model
   // --------------------------------------------------------------------------
   echo_t  echoes              [           $];
   echo_t  active;
+  echo_t  older               [           $];
   bit     active_valid = 1'b0;
   int     file_handle = 0;
   longint next_index = 0;
@@ -140,6 +141,7 @@ module mbf_adc_model
       $fclose(file_handle);
       file_handle = 0;
     end
+    if (active_valid && active.kind == ECHO_POINT) older.push_back(active);
     active = echoes.pop_front();
     active_valid = 1'b1;
     if (active.kind == ECHO_FILE) begin
@@ -161,7 +163,7 @@ module mbf_adc_model
       data[lane] = ADC_W'(base_value(lane, index));
       overrange[lane] = 1'b0;
     end
-    if (!active_valid) return;
+    if (!active_valid && older.size() == 0) return;
 
     offset = index - active.start;
     if (active.kind == ECHO_FILE) begin
@@ -179,19 +181,29 @@ module mbf_adc_model
       end
       file_samples++;
     end else begin
+      older = older.find(e) with (index - e.start < e.length);
       if (offset >= active.length) begin
         active_valid = 1'b0;
-        return;
       end
       for (int lane = 0; lane < NUM_CHANNELS; lane++) begin
-        real tau = real'(offset) - active.delay[lane];
-        if (tau > -ENVELOPE_SIGMAS * active.sigma && tau < ENVELOPE_SIGMAS * active.sigma) begin
-          real value = active.amplitude * $exp(
-              -0.5 * (tau / active.sigma) ** 2
-          ) * $cos(
-              2.0 * PI * active.frequency * tau
-          );
-          clip(value + real'(base_value(lane, index)), sample, over);
+        real total = 0.0;
+        bit any = 0;
+        echo_t list[$];
+        list = older;
+        if (active_valid) list.push_back(active);
+        foreach (list[n]) begin
+          real tau = real'(index - list[n].start) - list[n].delay[lane];
+          if (tau > -ENVELOPE_SIGMAS * list[n].sigma && tau < ENVELOPE_SIGMAS * list[n].sigma) begin
+            any = 1;
+            total += list[n].amplitude * $exp(
+                -0.5 * (tau / list[n].sigma) ** 2
+            ) * $cos(
+                2.0 * PI * list[n].frequency * tau
+            );
+          end
+        end
+        if (any) begin
+          clip(total + real'(base_value(lane, index)), sample, over);
           data[lane] = ADC_W'(sample);
           overrange[lane] = over;
         end

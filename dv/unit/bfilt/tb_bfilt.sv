@@ -513,6 +513,27 @@ module tb_bfilt;
     end
     check_point(scenario);
 
+    // A token or a new line in the cycle after a line's last beat. The
+    // token's tag holds no settings, as for a line rejected before setup.
+    scenario = "behind";
+    hold_percent = 0;
+    set_bank(1'b0, 2, 3, 2);
+    set_bank(1'b1, 1, 1, 1);
+    foreach (ratios[r]) begin
+      int ratio;
+      line_tag_t tag;
+      ratio = (r == 3) ? 5 : r + 1;
+      for (int n = 0; n < 4; n++) begin
+        send_line(take_tag(), ratio, (ratio == 1) ? 2 : 4, 4 * ratio + n, 1'(n), 3);
+        tag = take_tag();
+        line_cfg[tag] = 'x;
+        send_token(tag);
+        send_line(take_tag(), ratio, (ratio == 1) ? 1 : 3, 3 * ratio + 2 * n + 1, 1'(n + 1), 0);
+        send_line(take_tag(), ratio, 1, 1 + n, 1'(n), 3);
+      end
+    end
+    check_point(scenario);
+
     // Reset in mid-traffic: nothing of the cut line may appear, and the
     // filter must start clean
     scenario = "reset";

@@ -217,6 +217,8 @@ module tb_comp;
   // --------------------------------------------------------------------------
   int hold_percent = 0;
   int stop_after = -1;
+  int beat_gap = 0;
+  int line_decim = 0;
   line_tag_t next_tag = '0;
 
   function automatic line_tag_t take_tag();
@@ -270,6 +272,14 @@ module tb_comp;
     end
   endtask
 
+  // Token on a tag whose settings were never written
+  task automatic send_unset_token();
+    line_tag_t tag;
+    tag = take_tag();
+    line_cfg[tag] = 'x;
+    send_token(tag);
+  endtask
+
   // members 0 means an uncompounded line; kind 0 random, 1 large
   task automatic send_line(input line_tag_t tag, input int members, input int member,
                            input int weight, input int length, input drop_cause_e cause,
@@ -285,6 +295,7 @@ module tb_comp;
     line_cfg[tag] = '0;
     line_cfg[tag].beams_minus_one = BEAM_W'($urandom());
     line_cfg[tag].length = LINE_LEN_W'(length);
+    line_cfg[tag].decim_minus_one = DECIM_W'(line_decim);
     line_cfg[tag].out_mode = tap ? OUT_TAP : OUT_BEAM;
     line_cfg[tag].comp_members_minus_one = COMP_COUNT_W'((members == 0) ? 0 : members - 1);
     line_cfg[tag].comp_member = COMP_COUNT_W'(member);
@@ -342,6 +353,7 @@ module tb_comp;
 
     for (int k = 0; k < length; k++) begin
       if (k == stop_after) return;
+      if (k > 0) idle(beat_gap);
       for (int b = 0; b < NUM_BEAMS; b++) begin
         if (kind == 1) begin
           iq[b].i = ($urandom() % 2) ? 16'sd32767 : -16'sd32768;
@@ -438,6 +450,8 @@ module tb_comp;
   // --------------------------------------------------------------------------
   initial begin
     int drops_before;
+    int ratios[3];
+    ratios = '{1, 2, 5};
 
     in_valid = 1'b0;
     in_marker = '0;
@@ -540,6 +554,30 @@ module tb_comp;
       else if (pick < 9) send_token(take_tag());
       else send_line(take_tag(), 4, $urandom() % 4, 50, 1 + ($urandom() % 20), DROP_NONE, 0);
     end
+    check_point(scenario);
+
+    // Members, tokens and other lines in the cycle after a line's last beat,
+    // with the beat spacing of R = 1, 2 and 5
+    scenario = "behind";
+    hold_percent = 0;
+    foreach (ratios[r]) begin
+      beat_gap   = ratios[r] - 1;
+      line_decim = ratios[r] - 1;
+      send_group(3, 21, -1, 0);
+      send_group(2, 16, -1, 0);
+      send_group(4, 9, 2, 0);
+      send_line(take_tag(), 3, 0, 40, 12, DROP_NONE, 0);
+      send_unset_token();
+      send_line(take_tag(), 3, 2, 40, 12, DROP_NONE, 0);
+      send_line(take_tag(), 3, 0, 40, 13, DROP_NONE, 0);
+      send_line(take_tag(), 0, 0, 0, 7, DROP_NONE, 0);
+      send_line(take_tag(), 2, 0, 64, 8, DROP_NONE, 0);
+      send_line(take_tag(), 2, 1, 64, 8, DROP_NONE, 0);
+      send_unset_token();
+      send_group(5, 11, -1, 0);
+    end
+    beat_gap   = 0;
+    line_decim = 0;
     check_point(scenario);
 
     // Reset in mid-traffic with a group open
