@@ -468,9 +468,9 @@ is done.
 A setup takes 16 line-table reads, one decode cycle, 12 cycles of beam
 constants (two multipliers, one operation per cycle, eight more for the
 plane-wave terms run during the sweep), 64 geometry reads and a pipeline of
-18 cycles. With grants in the cycle of each request, o_setup_done pulses 119
-cycles after the request was taken. Every cycle without a grant adds one
-cycle.
+18 cycles. The line table returns its data two cycles after a grant. With
+grants in the cycle of each request, o_setup_done pulses 120 cycles after the
+request was taken. Every cycle without a grant adds one cycle.
 
 4.8 Accuracy and valid ranges
 -----------------------------
@@ -1042,7 +1042,7 @@ The table below gives the timing.
    * - Throughput
      - one beat per cycle, no back-pressure
    * - NCO setup
-     - 19 cycles after ``i_setup_entry_valid``
+     - 21 cycles after ``i_setup_entry_valid``
 
 The setup broadcast loads the shadow profile (bank, profile per beam and
 start sample). The NCO switches to it on the F0 beat with ``marker.start`` of
@@ -1117,7 +1117,8 @@ the samples that arrive) still ends with an output on its last sample, and a
 simulation assertion flags it.
 
 A drop token (start, last and token set) passes as one beat with zero data and
-does not touch the filter state.
+does not touch the filter state. The filter never reads the line settings of a
+token's tag, which are left unwritten for a line rejected before setup.
 
 8.2 CIC decimator
 -----------------

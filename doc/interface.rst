@@ -456,6 +456,12 @@ cycles after the grant and marked by rvalid, so that the macro's late read data
 never feeds logic outside the register file. Geometry data and the sequencer's
 word 0 are valid one cycle after the grant.
 
+A table write is never granted in a cycle in which the sequencer reads. When a
+write to word 0 of the entry the sequencer addresses lands in the cycle its
+data is valid, the data carries the written bytes. The register file flags
+every write that lands on word 0 of that entry in either bank (o_seq_lt_written),
+and no other write.
+
 5.5 Banks
 ---------
 
@@ -531,10 +537,18 @@ decided even if the block is disabled before its turn.
 
 The sequencer keeps word 0 of the walk entry of both line-table banks
 prefetched, so a trigger is decided in the cycle after it arrives when the
-intake is empty. After each decision, line-table write or WALK_POS write the
-prefetch takes two cycles, so triggers must be at least three cycles apart on
-average and no more than four may wait at once. A trigger that finds the intake
-full is lost (section 5).
+intake is empty. After each decision or WALK_POS write the prefetch takes two
+cycles, so triggers must be at least three cycles apart on average and no more
+than four may wait at once. A trigger that finds the intake full is lost
+(section 5).
+
+Line-table writes do not hold up decisions. A write to word 0 of the walk entry
+of either bank that lands while the prefetch is being read is merged into it.
+One that lands after the prefetch is complete starts a new read, and a trigger
+already waiting in that cycle is still decided on the held words, which the
+write cannot change because the bank it targets is neither active nor pending.
+Writes to any other table word leave the prefetch alone. Software can therefore
+load the shadow bank at the full APB rate during a scan.
 
 6.2 Walk and decision
 ---------------------

@@ -238,14 +238,14 @@ DROP_ADC        ``i_gap_count`` at the line's last beat differs from
 ========================
 
 The delay engine takes one request from the firing-queue head at a time into
-its shadow line. o_req_ready is high only while the shadow line is free, and
-it is driven by a register, so it is low during reset and rises one cycle
-after the release of reset. The shadow line becomes free when the previous shadow line's start beat is taken at F0
-(o_front_valid, o_front_marker.start and i_advance high), so the setup
-broadcast of a line never overlaps the switch of the line before it. A token
-request needs no setup and produces one F0 beat with start, last and token
-set, in request order. It makes no setup broadcast, no o_cfg write and no
-o_next_valid.
+its shadow line. o_req_ready is high only while the shadow line is free. It
+is driven by a register, so it is low during reset and rises one cycle after
+the release of reset. The shadow line becomes free when the previous shadow
+line's start beat is taken at F0 (o_front_valid, o_front_marker.start and
+i_advance high), so the setup broadcast of a line never overlaps the switch of
+the line before it. A token request needs no setup and produces one F0 beat
+with start, last and token set, in request order. It makes no setup
+broadcast, no o_cfg write and no o_next_valid.
 
 5.1 Setup broadcast
 -------------------
