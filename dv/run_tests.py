@@ -101,7 +101,7 @@ def build_verilator(test, args, build):
            "-Wno-style", "--timescale", "1ns/1ps", "-j", "4", "--output-split", "20000",
            "--output-split-cfuncs", "2000", "--top-module", test["top"],
            "-f", test["filelist"], "-Mdir", mdir, "-o", "sim",
-           "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"] + test["params"]
+           "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"] + test["params"]
     if args.coverage:
         cmd += ["--coverage-line", "--coverage-user"]
     BUILD_STARTED[key] = time.time()
