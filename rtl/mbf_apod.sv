@@ -678,6 +678,29 @@ module mbf_apod
   a_shadow_write_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       eval_write && eval_tag.dest != DEST_STAGE |-> shadow_pending_r);
+
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  // A pair is cut when its accepted interval leaves out a zone of the line
+  logic [ZONE_INDEX_W-1:0] line_last_zone;
+  logic [   NUM_BEAMS-1:0] bound_cut;
+
+  always_comb begin
+    line_last_zone = ZONE_INDEX_W'((i_setup_entry.length - 1'b1) >> 4);
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      bound_cut[b] = (BEAM_W'(b) <= i_setup_entry.beams_minus_one)
+          && ((bound_word[b*BOUND_W+ZONE_INDEX_W+:ZONE_INDEX_W] != '0)
+          || (bound_word[b*BOUND_W+:ZONE_INDEX_W] < line_last_zone));
+    end
+  end
+
+  c_apod_accept_cut :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      bound_valid && i_setup_entry.out_mode == OUT_BEAM && |bound_cut);
+  c_apod_dead_element :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_setup_elem_valid && i_setup_elem.dead && i_setup_entry.out_mode == OUT_BEAM);
 `endif
 
 endmodule

@@ -640,6 +640,14 @@ module mbf_comp
   ) || $past(
       abandon, LATENCY - 1
   ));
+
+  // Cover points
+  c_comp_group_done :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      start && member_match && at_last_position && !close_drop);
+  c_comp_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_event.valid && o_event.cause == DROP_COMPOUND);
 `endif
 
 endmodule

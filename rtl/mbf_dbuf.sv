@@ -449,6 +449,22 @@ module mbf_dbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) event_r.valid |-> $past(
       sum_valid_r && sum_last_r
   ));
+
+  // Cover points
+  c_dbuf_overrun_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      event_r.valid && event_r.cause == DROP_OVERRUN);
+  c_dbuf_window_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      event_r.valid && event_r.cause == DROP_WINDOW);
+  c_dbuf_adc_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) event_r.valid && event_r.cause == DROP_ADC);
+  c_dbuf_line_switch :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) restart && window_valid_r);
+  c_dbuf_front_stall :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) front_line && line_match && !o_ready);
+  c_dbuf_tap_beat :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_advance && front_line && i_line_tap);
 `endif
 
 endmodule

@@ -698,6 +698,32 @@ module mbf_delay
       o_ptr
   ))
   else $error("mbf_delay: unknown pointer at F0");
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] frac_negative;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        frac_negative[c][b] = o_frac[c][b][FRAC_W-1];
+      end
+    end
+  end
+
+  c_delay_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_event.valid);
+  c_delay_pointer_hold :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_front_valid && i_advance && !o_front_marker.token && !o_front_marker.start && !o_line_tap
+      && |(frac_negative & i_active));
+  c_delay_plane_setup :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      entry_valid_r && entry_r.tx_model == TX_PLANE);
+  c_delay_diverging_setup :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      entry_valid_r && entry_r.tx_model == TX_DIVERGING);
 `endif
 
 endmodule

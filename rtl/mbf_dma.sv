@@ -512,6 +512,28 @@ module mbf_dma
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       REC_PTR_W'(a_ptr - f_ptr) <= REC_PTR_W'(head_r - f_ptr) &&
       REC_PTR_W'(f_ptr - tail_r) <= REC_PTR_W'(head_r - tail_r));
+
+  // Cover points
+  c_dma_overflow_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_event.valid && o_event.cause == DROP_OVERFLOW);
+  c_dma_axi_data_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_fire && b_error && b_kind == RESP_DATA && !rec_dropped[b_rec]);
+  c_dma_axi_ipd_error :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) b_fire && b_error && b_kind == RESP_IPD);
+  c_dma_busy_desc :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) b_fire && b_kind == RESP_BUSY);
+  c_dma_token_desc :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_fire && b_kind == RESP_FINAL && rec_token_r[b_rec]);
+  c_dma_eight_outstanding :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      aw_open_r == (OUTSTANDING_W + 1)'(AXI_MAX_OUTSTANDING));
+  c_dma_ring_wrap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_issue.f_grant && u_issue.f_pos_r.slot != '0
+      && {1'b0, u_issue.f_pos_r.slot} + 1'b1 >= {1'b0, slot_count});
 `endif
 
 endmodule

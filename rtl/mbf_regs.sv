@@ -699,6 +699,16 @@ module mbf_regs
   a_frame_length_range :
   assert property (p_frame_length_range)
   else $error("mbf_regs: frame length out of range");
+
+  // Cover points
+  c_regs_pslverr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_pready && o_pslverr);
+  c_regs_swap_line :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (i_swap_apply & pending_r & ~frame_r) != '0);
+  c_regs_swap_frame :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (i_swap_apply & pending_r & frame_r) != '0);
+  c_regs_irq_raised :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) !o_irq ##1 o_irq);
 `endif
 
 endmodule

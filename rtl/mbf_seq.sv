@@ -427,6 +427,21 @@ module mbf_seq
   a_apply_pending :
   assert property (p_apply_pending)
   else $error("mbf_seq: swap applied with none pending");
+
+  // Cover points
+  c_seq_line_accepted :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) accept && cause == DROP_NONE);
+  c_seq_sequence_token :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) accept && cause == DROP_SEQUENCE);
+  c_seq_config_token :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) accept && cause == DROP_CONFIG);
+  c_seq_walk_restart :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) decide && restart);
+  c_seq_busy_run_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      reject && queue_count_r != '0 && tail_ctx_r.rejects == '0);
+  c_seq_early_trigger :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_early_trigger);
 `endif
 
 endmodule
