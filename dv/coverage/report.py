@@ -45,6 +45,23 @@ def parse_lines(text):
     return lines
 
 
+def read_known_uncovered():
+    """Cover points listed as known issues: a miss is reported, not failed."""
+    known = {}
+    path = os.path.join(ROOT, "dv", "coverage", "known_uncovered.txt")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for number, line in enumerate(handle, 1):
+                line = line.split("#", 1)[0].strip()
+                if not line:
+                    continue
+                name, _, reason = line.partition(" ")
+                if not reason.strip():
+                    sys.exit(f"{path}:{number}: a known miss needs a reason")
+                known[name] = reason.strip()
+    return known
+
+
 def read_dat(path, counts, zero=False):
     """Add the points of one .dat file to counts, keyed by source position."""
     with open(path, errors="replace") as handle:
@@ -57,8 +74,6 @@ def read_dat(path, counts, zero=False):
             line = int(fields.get("l", "0"))
             arm = parse_lines(fields.get("S", "")) or {line}
             kind = fields.get("t", "")
-            if kind in ("user", "covergroup") and zero:
-                continue
             if fields.get("bin_type") in ("ignore", "illegal"):
                 continue
 
@@ -254,9 +269,15 @@ def main():
 
     # Points are mapped by line number, so a source edited after its run
     # would be reported against the wrong lines
+    hit_by = collections.defaultdict(list)
     for path in dat_files:
         written = os.path.getmtime(path)
-        for source in sorted({point.file for point in read_points(path)}):
+        points = read_points(path)
+        test = os.path.splitext(os.path.basename(path))[0]
+        for point, count in points.items():
+            if point.kind in ("user", "covergroup") and count:
+                hit_by[(point.name, point.file, point.line)].append(test)
+        for source in sorted({point.file for point in points}):
             if source.startswith("rtl/") and os.path.exists(os.path.join(ROOT, source)) and \
                     os.path.getmtime(os.path.join(ROOT, source)) > written:
                 failures.append(f"{source} changed after {os.path.relpath(path, ROOT)} "
@@ -358,11 +379,17 @@ def main():
             failures.append(f"exclusion {rule['where']} matches no coverage point")
     out.append("")
 
-    out.append(f"{'cover point':50s} {'kind':10s} {'hits':>8s}  source")
+    out.append(f"{'cover point':28s} {'kind':8s} {'hits':>8s}  {'source':22s} hit by")
     out.append("-" * 76)
+    known = read_known_uncovered()
+    known_misses = []
     for (kind, name, source, line), count in sorted(cover_points.items()):
-        out.append(f"{name:50s} {kind:10s} {count:8d}  {source}:{line}")
-        if count == 0:
+        tests = sorted(set(hit_by[(name, source, line)]))
+        shown = ", ".join(tests[:2]) + (f" +{len(tests) - 2}" if len(tests) > 2 else "")
+        out.append(f"{name:28s} {kind:8s} {count:8d}  {f'{source}:{line}':22s} {shown or '-'}")
+        if count == 0 and name in known:
+            known_misses.append(f"cover point {name} never hit: {known[name]}")
+        elif count == 0:
             failures.append(f"cover point {name} ({source}:{line}) never hit")
     if not cover_points:
         out.append("none in the database")
@@ -379,8 +406,14 @@ def main():
                                                                           g[3] != "line")):
             place = f"{source}:{first}" + (f"-{last}" if last != first else "")
             handle.write(f"{place:40s} {kind:9s} {text}\n")
+    with open(os.path.join(args.out, "covers.txt"), "w") as handle:
+        for (kind, name, source, line), count in sorted(cover_points.items()):
+            tests = " ".join(sorted(set(hit_by[(name, source, line)]))) or "-"
+            handle.write(f"{name:28s} {count:8d}  {tests}\n")
     gap_file = os.path.relpath(os.path.join(args.out, "gaps.txt"), ROOT)
     out.append(f"{len(gaps)} gaps listed in {gap_file}")
+    for miss in known_misses:
+        out.append(f"KNOWN {miss}")
     for failure in failures:
         out.append(f"FAIL {failure}")
     out.append("PASS coverage" if not failures else f"FAIL coverage ({len(failures)} findings)")
