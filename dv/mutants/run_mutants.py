@@ -54,11 +54,20 @@ def read_table(path):
     ids = [row["id"] for row in rows]
     if len(ids) != len(set(ids)):
         sys.exit(f"run_mutants: {path}: repeated ids")
-    waived = [row["id"] for row in rows if row["waiver"].strip()]
+    waived = [row["id"] for row in rows if is_waiver(row)]
     if len(waived) > MAX_WAIVED:
         sys.exit(f"run_mutants: {len(waived)} rows waived ({', '.join(waived)}), "
                  f"at most {MAX_WAIVED} are allowed")
     return rows
+
+
+def is_known(row):
+    """A survivor listed in the README's known issues, with its reason."""
+    return row["waiver"].strip().startswith("known:")
+
+
+def is_waiver(row):
+    return bool(row["waiver"].strip()) and not is_known(row)
 
 
 def read_units(path):
@@ -270,14 +279,17 @@ def main():
     # Report
     print(f"{'id':5s} {'unit':6s} {'class':7s} {'operator':18s} {'test':10s} {'result':11s} "
           f"{'time':>6s}  where")
-    passed = failed = waived = 0
+    passed = failed = waived = known = 0
     survivors = []
     for row in chosen:
         state, note, secs, _ = results[row["id"]]
         shown = state
         if state == KILLED:
             passed += 1
-        elif row["waiver"].strip():
+        elif is_known(row) and state == SURVIVED:
+            known += 1
+            shown = state + " (known)"
+        elif is_waiver(row):
             waived += 1
             shown = state + " (waived)"
         else:
@@ -295,12 +307,16 @@ def main():
         print(f"\nsurvivor {row['id']} {row['file']}:{row['line']} ({row['test']})")
         print(f"  old: {row['old'].strip()}")
         print(f"  new: {row['new'].strip()}")
-        if row["waiver"].strip():
+        if is_known(row):
+            print(f"  known issue: {row['waiver'].strip()[len('known:'):].strip()}")
+        elif row["waiver"].strip():
             print(f"  waived: {row['waiver'].strip()}")
 
     print()
     if waived:
         print(f"{waived} waived")
+    if known:
+        print(f"known issues: {known} survivor(s) listed in the README")
     if later:
         print(f"{len(later)} not run yet")
     if not chosen:
