@@ -5,11 +5,10 @@ Mindanao-BF Design Review Record
 1. Scope
 ========
 
-The architecture plan was reviewed twice before and during design by
-reviewers who had only the requirements and the plan. They worked concrete
-cases through it and reported faults that they could show. Each fault, its
-severity, the change made and the test or run that covers it are listed
-below. Test names are those of ``dv/tests.list``.
+Two reviews of the architecture plan, made from the requirements and the
+plan alone, worked concrete cases through it and kept only the faults that a
+failing case could show. Each fault, its severity, the change made and the
+test or run that covers it are listed below. Test names are those of ``dv/tests.list``.
 
 2. First review
 ===============
