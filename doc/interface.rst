@@ -206,26 +206,58 @@ Every address not listed in sections 3 and 4 is unmapped.
 ~~~~~~~~~~~~~~~~~
 
 PREADY, PSLVERR and PRDATA are driven from flops, so each response is decided
-in the cycle before it appears. PREADY depends on the target as the following
-table shows. A memory port is busy when a hardware reader holds it in that
-cycle (section 4.5).
+in the cycle before it appears. The line and geometry tables are memories
+shared with the hardware readers of section 5.4.5, which always take
+precedence over the register bus, so an access to them waits while its port
+is busy. A line-table bank is busy in a cycle in which the sequencer reads or
+the delay engine reads that bank. The geometry memory is busy in a cycle in
+which the delay engine reads it. A line-table write to word 0 of the entry
+at the sequencer's walk position also waits while the delay engine reads
+either bank, because it makes the sequencer read that word again and the
+read would take a cycle from the line setup.
 
-.. table:: PREADY timing, cycles of the access phase
+The PREADY timing of each transfer is given below, counted in cycles of the
+access phase. A wait state is an access cycle with PREADY low.
 
-   ====================================  =============================================
-   Transfer                              PREADY high in
-   ====================================  =============================================
-   Any transfer that returns PSLVERR     the first access cycle
-   Write to a register or flop table     the first access cycle
-   Write to the line or geometry table   the cycle after the first cycle of the
-                                         transfer, setup included, in which the
-                                         memory port is free (the write happens
-                                         then)
-   Read of a register or flop table      the second access cycle (one wait state)
-   Read of the line or geometry table    the second cycle after the first access
-                                         cycle in which the memory port is free
-                                         (at least two wait states)
-   ====================================  =============================================
+.. table:: PREADY timing and wait states
+
+   ==================================  ==================================  ============
+   Transfer                            PREADY high in                      Wait states,
+                                                                           at most
+   ==================================  ==================================  ============
+   Any transfer that returns PSLVERR   the first access cycle              0
+   Write to a register or flop table   the first access cycle              0
+   Read of a register or flop table    the second access cycle             1
+   Write to the line table             the cycle after the first cycle     25
+                                       of the transfer, setup included,
+                                       in which the port is free (the
+                                       write happens then)
+   Write to the geometry table         as for the line table               64
+   Read of the line table              the second cycle after the first    27
+                                       access cycle in which the port is
+                                       free
+   Read of the geometry table          as for a line-table read            66
+   ==================================  ==================================  ============
+
+The flop tables are the apodization window, the filter table and the
+geometry scale. A read of a memory takes at least two wait states.
+
+The bounds follow from the hardware readers. Each line setup reads 16
+line-table words in consecutive grants and then 64 geometry records in
+consecutive cycles, and the reads of the next setup start only after free
+cycles of both memories. The sequencer reads word 0 of the walk entry at
+most once in three cycles while no register write is in progress. The
+longest busy run of a line-table bank is therefore 25 cycles (16 delay-engine
+reads and 9 sequencer reads, the first and last of them sequencer reads), and
+that of the geometry memory is 64 cycles. A read asks for the port from the
+first access cycle, a write from the setup cycle.
+
+Only a line-table write to word 0 of the walk entry can lengthen a line
+setup, and only by one cycle, when the delay engine starts its reads in the
+cycle after the write. Register reads never delay a setup. The assertions
+``a_wait_bound`` of ``mbf_regs`` and ``a_line_precedence``,
+``a_geo_precedence`` and ``a_walk_write_held`` of ``mbf_regs_ram`` check
+these rules in every simulation.
 
 No transfer is accepted while the block is in reset. PREADY and PSLVERR stay
 low during reset and in the cycle in which it ends, and an access whose setup

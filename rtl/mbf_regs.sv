@@ -700,7 +700,56 @@ module mbf_regs
   assert property (p_frame_length_range)
   else $error("mbf_regs: frame length out of range");
 
+  // Wait states of an access phase stay within the bounds of the interface
+  // specification. The memory bounds rest on the hardware readers: 16
+  // line-table words and 64 geometry records per line setup, and a sequencer
+  // read at most once in three cycles.
+  localparam int WAIT_W = 7;
+  localparam int LINE_READ_WAITS = 27;
+  localparam int LINE_WRITE_WAITS = 25;
+  localparam int GEO_READ_WAITS = 66;
+  localparam int GEO_WRITE_WAITS = 64;
+
+  logic [WAIT_W-1:0] wait_count_r;
+  logic [WAIT_W-1:0] wait_limit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !access || o_pready) begin
+      wait_count_r <= '0;
+    end else if (wait_count_r != '1) begin
+      wait_count_r <= wait_count_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (in_line) begin
+      wait_limit = WAIT_W'(i_pwrite ? LINE_WRITE_WAITS : LINE_READ_WAITS);
+    end else if (geo_element_hit) begin
+      wait_limit = WAIT_W'(i_pwrite ? GEO_WRITE_WAITS : GEO_READ_WAITS);
+    end else begin
+      wait_limit = WAIT_W'(!i_pwrite);
+    end
+  end
+
+  property p_wait_bound;
+    @(posedge i_clk) disable iff (!i_rst_n) access |-> (wait_count_r <= wait_limit);
+  endproperty
+  a_wait_bound :
+  assert property (p_wait_bound)
+  else
+    $error(
+        "mbf_regs: %0d wait states at %h, at most %0d allowed", wait_count_r, i_paddr, wait_limit
+    );
+
   // Cover points
+  c_regs_line_read_worst :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      access && o_pready && in_line && !i_pwrite
+      && (wait_count_r == WAIT_W'(LINE_READ_WAITS)));
+  c_regs_geo_read_worst :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      access && o_pready && geo_element_hit && !i_pwrite
+      && (wait_count_r == WAIT_W'(GEO_READ_WAITS)));
   c_regs_pslverr :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_pready && o_pslverr);
   c_regs_swap_line :

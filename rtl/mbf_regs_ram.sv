@@ -89,10 +89,16 @@ module mbf_regs_ram
   logic [63:0]                lt_wmask;
   logic                       lt_bank_r;
   logic                       lt_read_r;
+  logic                       walk_write;
+
+  // A write to word 0 of the walk entry makes the sequencer read again, and
+  // that read would take the port from the delay engine. Such a write waits
+  // while the delay engine reads the line table.
+  assign walk_write = i_apb_we && (apb_index == i_seq_lt_index) && (apb_word == '0);
 
   assign o_lt_gnt = i_lt_req && !i_seq_lt_req;
   assign lt_apb_gnt = i_apb_req && !i_apb_geo && !i_seq_lt_req
-      && !(o_lt_gnt && (i_lt_bank == apb_bank));
+      && !(o_lt_gnt && (i_lt_bank == apb_bank)) && !(walk_write && i_lt_req);
   assign lt_wdata = {i_apb_wdata, i_apb_wdata};
   assign lt_wmask = apb_half ? {strobe_mask, 32'h0} : {32'h0, strobe_mask};
 
@@ -330,6 +336,28 @@ module mbf_regs_ram
   a_seq_read_first :
   assert property (p_seq_read_first)
   else $error("mbf_regs_ram: line-table write in a sequencer request cycle");
+
+  // Hardware readers are never held up by the register bus
+  property p_line_precedence;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_lt_req && !i_seq_lt_req) |-> o_lt_gnt;
+  endproperty
+  a_line_precedence :
+  assert property (p_line_precedence)
+  else $error("mbf_regs_ram: delay engine line-table read refused");
+
+  property p_geo_precedence;
+    @(posedge i_clk) disable iff (!i_rst_n) i_geo_req |-> o_geo_gnt;
+  endproperty
+  a_geo_precedence :
+  assert property (p_geo_precedence)
+  else $error("mbf_regs_ram: delay engine geometry read refused");
+
+  property p_walk_write_held;
+    @(posedge i_clk) disable iff (!i_rst_n) o_seq_lt_written |-> !i_lt_req;
+  endproperty
+  a_walk_write_held :
+  assert property (p_walk_write_held)
+  else $error("mbf_regs_ram: walk-entry write landed during a delay engine read");
 
   property p_write_single;
     @(posedge i_clk) disable iff (!i_rst_n) !(lt_we[0] && lt_we[1]);

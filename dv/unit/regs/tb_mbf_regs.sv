@@ -407,6 +407,7 @@ module tb_mbf_regs;
   // APB master
   // --------------------------------------------------------------------------
   int wait_histogram[5];
+  int last_waits;
 
   task automatic apb(input bit write, input logic [17:0] addr, input logic [31:0] data,
                      input logic [3:0] strb, output logic [31:0] rdata, output logic err);
@@ -435,6 +436,7 @@ module tb_mbf_regs;
     rdata = prdata;
     err   = pslverr;
     wait_histogram[(waits>4)?4 : waits]++;
+    last_waits = waits;
     // Wait states as documented
     begin
       int table_id, bank;
@@ -534,8 +536,147 @@ module tb_mbf_regs;
   bit                 seq_pending = 1'b0;
   line_index_t        seq_expected_index;
 
+  // Setup traffic as the delay engine and the sequencer make it: 16
+  // line-table words in a row, then 64 geometry records in a row, and a
+  // sequencer read at most once in three cycles. A kick starts a stretch at
+  // a chosen cycle of the next transfer, with the sequencer reading in its
+  // first cycle and every third cycle after.
+  localparam int HW_GAP = 0;
+  localparam int HW_LINE = 1;
+  localparam int HW_GEO_GAP = 2;
+  localparam int HW_GEO = 3;
+
+  bit     setup_traffic = 1'b0;
+  bit     seq_index_fixed = 1'b0;
+  bit     kick_line = 1'b0;
+  bit     kick_geo = 1'b0;
+  int     kick_delay = 0;
+  logic   kick_bank = 1'b0;
+  event   kick_armed;
+  int     kick_wait = -1;
+  int     hw_state = HW_GAP;
+  int     hw_count = 0;
+  int     hw_seq_cycles = 0;
+  int     seq_wait = 0;
+  longint seq_dense_until = 0;
+  int     line_stretches = 0;
+  int     geo_stretches = 0;
+  int     stretch_errors = 0;
+
+  task automatic hw_stretch_step();
+    bit seq_next;
+    bit start;
+    bit kick_pending;
+
+    kick_pending = kick_line || kick_geo;
+
+    // Kick: armed once the ports are idle, the stretch starts kick_delay
+    // cycles after the next transfer's setup cycle begins
+    start = 1'b0;
+    if (kick_pending && (kick_wait < 0) && (hw_state == HW_GAP) && (seq_wait == 0)) begin
+      ->kick_armed;
+      if (kick_delay == 0) start = 1'b1;
+      else kick_wait = kick_delay - 1;
+    end else if (kick_wait > 0) begin
+      kick_wait--;
+    end else if (kick_wait == 0) begin
+      start     = 1'b1;
+      kick_wait = -1;
+    end
+
+    // Sequencer
+    if (seq_wait > 0) begin
+      seq_wait--;
+      seq_next = 1'b0;
+    end else if (start) begin
+      seq_next = 1'b1;
+      seq_dense_until = cycle + 40;
+    end else if (kick_pending) begin
+      seq_next = 1'b0;
+    end else begin
+      seq_next = (cycle < seq_dense_until) || ($urandom_range(0, 99) < 25);
+    end
+    if (seq_next) seq_wait = 2;
+    seq_lt_req <= seq_next;
+    if (!seq_index_fixed) seq_lt_index <= line_index_t'($urandom_range(0, 7));
+
+    // Delay engine
+    case (hw_state)
+      HW_LINE: begin
+        hw_count++;
+        if (seq_lt_req) hw_seq_cycles++;
+        if (lt_gnt) begin
+          lt_word <= lt_word + 1'b1;
+          if (lt_word == 4'hF) begin
+            line_stretches++;
+            if (hw_count != 16 + hw_seq_cycles) begin
+              stretch_errors++;
+              fail($sformatf(
+                   "line-table stretch took %0d cycles with %0d sequencer reads",
+                   hw_count,
+                   hw_seq_cycles
+                   ));
+            end
+            lt_req <= 1'b0;
+            hw_state = HW_GEO_GAP;
+            hw_count = 0;
+          end
+        end
+      end
+      HW_GEO_GAP: begin
+        hw_count++;
+        if (hw_count == 4) begin
+          geo_req     <= 1'b1;
+          geo_bank    <= 1'($urandom);
+          geo_element <= '0;
+          hw_state = HW_GEO;
+          hw_count = 0;
+        end
+      end
+      HW_GEO: begin
+        hw_count++;
+        if (!geo_gnt) begin
+          stretch_errors++;
+          fail("geometry read refused during a stretch");
+        end
+        geo_element <= ELEMENT_W'(hw_count % 16);
+        if (hw_count == 64) begin
+          geo_stretches++;
+          geo_req <= 1'b0;
+          hw_state = HW_GAP;
+          hw_count = (kick_pending || start) ? 0 : -$urandom_range(20, 60);
+        end
+      end
+      default: begin
+        if (hw_count < 0) hw_count++;
+        if (start && kick_geo) begin
+          kick_geo = 1'b0;
+          geo_req     <= 1'b1;
+          geo_bank    <= kick_bank;
+          geo_element <= '0;
+          hw_state = HW_GEO;
+          hw_count = 0;
+        end else if (start || (!kick_pending && (hw_count >= 0))) begin
+          kick_line = 1'b0;
+          lt_req   <= 1'b1;
+          lt_bank  <= start ? kick_bank : 1'($urandom);
+          lt_index <= line_index_t'($urandom_range(0, 7));
+          lt_word  <= '0;
+          hw_state = HW_LINE;
+          hw_count = 0;
+          hw_seq_cycles = 0;
+        end
+      end
+    endcase
+  endtask
+
   always @(posedge clk) begin
-    if (!rst_n || !traffic_on) begin
+    if (rst_n && setup_traffic) begin
+      hw_stretch_step();
+    end else if (!rst_n || !traffic_on) begin
+      hw_state = HW_GAP;
+      hw_count = 0;
+      seq_wait = 0;
       lt_req     <= 1'b0;
       geo_req    <= 1'b0;
       seq_lt_req <= seq_refetch ? (!seq_lt_req && ($urandom_range(0, 3) != 0)) : hold_sequencer;
@@ -611,6 +752,7 @@ module tb_mbf_regs;
         fail("entry-0 mirror differs");
       end
       if (lt_req && seq_lt_req && lt_gnt) fail("delay engine granted over the sequencer");
+      if (lt_req && !seq_lt_req && !lt_gnt) fail("delay engine refused without a sequencer read");
       if (lt_req && !lt_gnt) lt_stalls++;
       if (geo_req && !geo_gnt) fail("geometry request not granted");
       if (!lt_pending && lt_rvalid) fail("line-table rvalid without a grant");
@@ -1322,6 +1464,139 @@ module tb_mbf_regs;
                written_pulses, merged_checks);
       if ((merged_checks < 20) || (written_pulses < 100))
         fail("too few word-0 writes on the sequencer");
+    end
+
+    // ------------------------------------------------------------------------
+    // Setup reads take precedence, register reads wait a bounded time
+    // ------------------------------------------------------------------------
+    begin
+      logic        [17:0] fill_list       [$];
+      logic        [17:0] read_list       [$];
+      int                 worst_line = 0;
+      int                 worst_geo = 0;
+      int                 worst_other = 0;
+      int                 long_waits = 0;
+      line_index_t        walk_index;
+
+      // Known data in both banks of every table
+      for (int b = 0; b < 2; b++) begin
+        logic [17:0] line_base = 18'h10000 + 18'(b * 18'h8000);
+        logic [17:0] geo_base = 18'h20000 + 18'(b * 18'h1000);
+        logic [17:0] apod_base = 18'h22000 + 18'(b * 18'h200);
+        logic [17:0] filter_base = 18'h24000 + 18'(b * 18'h800);
+        for (int i = 0; i < 8; i++) begin
+          for (int h = 0; h < 32; h++) fill_list.push_back(line_base + 18'(i * 128 + h * 4));
+        end
+        fill_list.push_back(geo_base);
+        for (int e = 0; e < 16; e++) begin
+          for (int f = 0; f < 4; f++) fill_list.push_back(geo_base + 18'h10 + 18'(16 * e + 4 * f));
+        end
+        for (int i = 0; i < 16; i++) fill_list.push_back(apod_base + 18'(4 * i));
+        for (int k = 0; k < 8; k++) fill_list.push_back(filter_base + 18'(4 * k));
+        for (int k = 0; k < 8; k++) fill_list.push_back(filter_base + 18'h80 + 18'(4 * k));
+        fill_list.push_back(filter_base + 18'h180);
+        for (int p = 0; p < 4; p++) begin
+          for (int f = 0; f < 3; f++) begin
+            fill_list.push_back(filter_base + 18'h200 + 18'(p * 18'h80 + 4 * f));
+          end
+        end
+      end
+      for (int round = 0; round < 2; round++) begin
+        foreach (fill_list[n]) begin
+          int table_id, bank;
+          bit mapped, is_ram;
+          classify(fill_list[n], table_id, bank, mapped, is_ram);
+          if (bank != model_active[table_id]) table_access(1'b1, fill_list[n], $urandom, 4'hF);
+        end
+        request_swap(4'hF, 4'h0);
+      end
+      read_list = fill_list;
+      read_list.push_back(18'h00000);
+      read_list.push_back(18'h0000C);
+      read_list.push_back(18'h00024);
+      read_list.push_back(18'h00058);
+
+      // Back-to-back reads of every table against setup stretches
+      setup_traffic = 1'b1;
+      for (int n = 0; n < 3000; n++) begin
+        logic [17:0] addr;
+        int table_id, bank;
+        bit mapped, is_ram;
+        addr = read_list[$urandom_range(0, read_list.size()-1)];
+        classify(addr, table_id, bank, mapped, is_ram);
+        table_access(1'b0, addr, 0, 4'h0);
+        if (last_waits > 2) long_waits++;
+        if (is_ram && (table_id == 0))
+          worst_line = (last_waits > worst_line) ? last_waits : worst_line;
+        else if (is_ram) worst_geo = (last_waits > worst_geo) ? last_waits : worst_geo;
+        else worst_other = (last_waits > worst_other) ? last_waits : worst_other;
+      end
+      if (worst_line > 27 || worst_geo > 66 || worst_other > 1) begin
+        fail($sformatf(
+             "read wait states line %0d geometry %0d other %0d", worst_line, worst_geo, worst_other
+             ));
+      end
+      if (long_waits < 100 || line_stretches < 20 || geo_stretches < 20) begin
+        fail($sformatf(
+             "too little contention: %0d long waits, %0d and %0d stretches",
+             long_waits,
+             line_stretches,
+             geo_stretches
+             ));
+      end
+      $display(
+          "INFO tb_mbf_regs setup traffic: %0d line and %0d geometry stretches, worst read waits line %0d geometry %0d other %0d",
+          line_stretches, geo_stretches, worst_line, worst_geo, worst_other);
+
+      // Worst cases: a stretch starts with a sequencer read in the first
+      // access cycle, and the sequencer reads every third cycle
+      for (int b = 0; b < 2; b++) begin
+        kick_bank  = 1'(b);
+        kick_delay = 1;
+        kick_line  = 1'b1;
+        @(kick_armed);
+        table_access(1'b0, 18'h10000 + 18'(b * 18'h8000) + 18'h10C, 0, 4'h0);
+        if (last_waits != 27)
+          fail($sformatf("line-table read worst case %0d wait states", last_waits));
+        kick_geo = 1'b1;
+        @(kick_armed);
+        table_access(1'b0, 18'h20000 + 18'(b * 18'h1000) + 18'h38, 0, 4'h0);
+        if (last_waits != 66)
+          fail($sformatf("geometry read worst case %0d wait states", last_waits));
+      end
+
+      // Writes: word 0 of the walk entry waits out the whole stretch, other
+      // words take the port at once, geometry waits for its stretch
+      walk_index      = line_index_t'($urandom_range(0, 7));
+      seq_index_fixed = 1'b1;
+      seq_lt_index    = walk_index;
+      kick_bank       = model_active[TABLE_LINE];
+      kick_delay      = 0;
+      kick_line       = 1'b1;
+      @(kick_armed);
+      table_access(1'b1,
+                   18'h10000 + 18'(!model_active[TABLE_LINE] * 18'h8000) + 18'(walk_index * 128),
+                   $urandom, 4'hF);
+      if (last_waits != 25)
+        fail($sformatf("walk-entry write worst case %0d wait states", last_waits));
+      kick_line = 1'b1;
+      @(kick_armed);
+      table_access(
+          1'b1, 18'h10000 + 18'(!model_active[TABLE_LINE] * 18'h8000) + 18'(walk_index * 128 + 8),
+          $urandom, 4'hF);
+      if (last_waits != 1)
+        fail($sformatf("line-table write beside a stretch %0d wait states", last_waits));
+      seq_index_fixed = 1'b0;
+      kick_geo = 1'b1;
+      @(kick_armed);
+      table_access(1'b1, 18'h20000 + 18'(!model_active[TABLE_GEOM] * 18'h1000) + 18'h14, $urandom,
+                   4'hF);
+      if (last_waits != 64)
+        fail($sformatf("geometry write worst case %0d wait states", last_waits));
+      repeat (200) @(posedge clk);
+      setup_traffic = 1'b0;
+      repeat (4) @(posedge clk);
+      if (stretch_errors != 0) fail("hardware stretches delayed");
     end
 
     $display("INFO tb_mbf_regs line reads %0d geometry reads %0d word-0 reads %0d stalls %0d",
