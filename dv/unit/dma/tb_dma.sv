@@ -143,48 +143,48 @@ module tb_dma;
 
   // Expected lines, in the order they are sent
   int             line_count;
-  int             line_kind       [MAX_LINES];
-  int             line_tag        [MAX_LINES];
-  int             line_beams      [MAX_LINES];
-  int             line_samples    [MAX_LINES];
-  int             line_lanes      [MAX_LINES];
-  int             line_lane_base  [MAX_LINES];
-  int             line_rate       [MAX_LINES];
-  int             line_desc       [MAX_LINES];
-  int             line_up_cause   [MAX_LINES];
-  int             line_up_at      [MAX_LINES];
-  int             line_tok_cause  [MAX_LINES];
-  int             line_index      [MAX_LINES];
-  int             line_ts         [MAX_LINES];
-  int             line_members    [MAX_LINES];
-  int             line_flags      [MAX_LINES];
-  int             line_ovr        [MAX_LINES];
-  int             line_rejects    [MAX_LINES];
-  int             line_rej_ts     [MAX_LINES];
-  int             line_rej_index  [MAX_LINES];
-  bit             line_axi_error  [MAX_LINES];
-  bit             line_may_ovf    [MAX_LINES];
-  int             line_event      [MAX_LINES];
-  int             line_bursts     [MAX_LINES];
-  bit             line_released   [MAX_LINES];
-  longint         line_last_beat  [MAX_LINES];
-  longint         line_last_write [MAX_LINES];
-  logic   [ 31:0] lane_store      [        $];
+  int             line_kind        [MAX_LINES];
+  int             line_tag         [MAX_LINES];
+  int             line_beams       [MAX_LINES];
+  int             line_samples     [MAX_LINES];
+  int             line_lanes       [MAX_LINES];
+  int             line_lane_base   [MAX_LINES];
+  int             line_rate        [MAX_LINES];
+  int             line_desc        [MAX_LINES];
+  int             line_up_cause    [MAX_LINES];
+  int             line_up_at       [MAX_LINES];
+  int             line_tok_cause   [MAX_LINES];
+  int             line_index       [MAX_LINES];
+  int             line_ts          [MAX_LINES];
+  int             line_members     [MAX_LINES];
+  int             line_flags       [MAX_LINES];
+  int             line_ovr         [MAX_LINES];
+  int             line_rejects     [MAX_LINES];
+  int             line_rej_ts      [MAX_LINES];
+  int             line_rej_index   [MAX_LINES];
+  bit             line_axi_error   [MAX_LINES];
+  bit             line_may_ovf     [MAX_LINES];
+  int             line_event       [MAX_LINES];
+  int             line_bursts      [MAX_LINES];
+  bit             line_released    [MAX_LINES];
+  longint         line_last_beat   [MAX_LINES];
+  longint         line_last_write  [MAX_LINES];
+  logic   [ 31:0] lane_store       [        $];
 
   // Expected descriptors by number
   int             desc_count;
-  int             desc_line       [ MAX_DESC];
-  bit             desc_busy       [ MAX_DESC];
-  bit             desc_ipd_seen   [ MAX_DESC];
-  bit             desc_final_seen [ MAX_DESC];
-  int             desc_cause_seen [ MAX_DESC];
+  int             desc_line        [ MAX_DESC];
+  bit             desc_busy        [ MAX_DESC];
+  bit             desc_ipd_seen    [ MAX_DESC];
+  bit             desc_final_seen  [ MAX_DESC];
+  int             desc_cause_seen  [ MAX_DESC];
   int             next_final;
   int             next_ipd;
 
   // Error injection by descriptor number
-  bit             err_ipd         [int];
-  bit             err_final       [int];
-  int             err_data        [int];
+  bit             err_ipd          [int];
+  bit             err_final        [int];
+  int             err_data         [int];
 
   // Outcome counters
   int             overflow_drops;
@@ -192,22 +192,30 @@ module tb_dma;
   int             overflow_events;
 
   // Tags
-  bit             tag_busy        [LINE_TAGS];
-  int             tag_line        [LINE_TAGS];
+  bit             tag_busy         [LINE_TAGS];
+  int             tag_line         [LINE_TAGS];
   int             seq_ctx;
 
   // Expected descriptor events
-  logic   [  8:0] desc_event_queue[        $];
+  logic   [  8:0] desc_event_queue [        $];
 
   // ==========================================================================
   // AXI slave memory
   // ==========================================================================
-  logic   [127:0] mem             [longint];
+  logic   [127:0] mem              [longint];
   int             aw_low_pct;
   int             w_low_pct;
   int             resp_latency;
   int             resp_jitter;
   bit             stall;
+  bit             hold_b;
+  int             open_peak;
+  int             full_cycles;
+  int             aw_at_full;
+  int             aw_after_release;
+  longint         release_cycle;
+  longint         lanes_sent;
+  longint         words_written;
 
   typedef struct {
     longint addr;
@@ -495,6 +503,7 @@ module tb_dma;
       end
       if (err_data.exists(seq) && err_data[seq] == line_bursts[line]) error = 1'b1;
       if (in_slot + 16 * (aw.len + 1) == 16 * line_words(line)) line_last_write[line] = cycle;
+      words_written += aw.len + 1;
       line_bursts[line]++;
     end
 
@@ -508,11 +517,19 @@ module tb_dma;
   endtask
 
   initial begin
-    awready = 1'b0;
-    wready  = 1'b0;
-    bvalid  = 1'b0;
-    bresp   = 2'b00;
-    bid     = '0;
+    hold_b           = 1'b0;
+    open_peak        = 0;
+    full_cycles      = 0;
+    aw_at_full       = 0;
+    aw_after_release = 0;
+    release_cycle    = 0;
+    lanes_sent       = 0;
+    words_written    = 0;
+    awready          = 1'b0;
+    wready           = 1'b0;
+    bvalid           = 1'b0;
+    bresp            = 2'b00;
+    bid              = '0;
   end
 
   always @(posedge clk) begin
@@ -536,8 +553,13 @@ module tb_dma;
         aw.addr = longint'(awaddr);
         aw.len  = int'(awlen);
         aw_queue.push_back(aw);
+        if (open_writes == AXI_MAX_OUTSTANDING) aw_at_full++;
+        if (hold_b == 1'b0 && release_cycle != 0 && aw_after_release == 0) begin
+          aw_after_release = 1;
+        end
         open_writes++;
         if (open_writes > AXI_MAX_OUTSTANDING) fail("more than eight writes outstanding");
+        if (open_writes > open_peak) open_peak = open_writes;
       end
       if (wvalid && wready) begin
         if (wstrb != '1) fail("partial write strobes");
@@ -571,8 +593,10 @@ module tb_dma;
         b_queue.push_back(b);
       end
 
+      if (open_writes == AXI_MAX_OUTSTANDING) full_cycles++;
+
       // Next cycle's outputs
-      if (b_queue.size() != 0 && b_queue[0].ready_at <= cycle) begin
+      if (!hold_b && b_queue.size() != 0 && b_queue[0].ready_at <= cycle) begin
         bvalid <= 1'b1;
         bresp  <= b_queue[0].resp;
       end else begin
@@ -810,6 +834,7 @@ module tb_dma;
       end
       @(negedge clk);
       idle_streams();
+      lanes_sent += line_lanes[line];
       if (k == line_samples[line] - 1) line_last_beat[line] = cycle;
       repeat (line_rate[line] - 1) @(negedge clk);
     end
@@ -1110,6 +1135,71 @@ module tb_dma;
     if (worst > LATENCY_LIMIT) fail($sformatf("latency %0d cycles", worst));
   endtask
 
+  // Responses held back: eight transactions go out, the ninth waits until a
+  // response returns, and data and descriptors stay in order
+  task automatic scenario_outstanding();
+    int line;
+    int first_line;
+    do_reset();
+    set_ring(4, 8192);
+    resp_latency = 2;
+    resp_jitter  = 0;
+    aw_low_pct   = 0;
+    w_low_pct    = 0;
+    stall        = 1'b0;
+    for (int round = 0; round < 3; round++) begin
+      open_peak        = 0;
+      lanes_sent       = 0;
+      words_written    = 0;
+      full_cycles      = 0;
+      aw_at_full       = 0;
+      aw_after_release = 0;
+      release_cycle    = 0;
+      hold_b           = 1'b0;
+      fork
+        begin
+          for (int n = 0; n < 3; n++) begin
+            plan_line((n == 1) ? KIND_TAP : KIND_BEAM, 4, 160 + 40 * round, 2, 0, 0, line);
+            if (n == 0) first_line = line;
+            send_line(line);
+          end
+        end
+        begin
+          // The in-progress descriptor is acknowledged, then responses are
+          // held until eight writes are out and more data is buffered
+          int waited = 0;
+          while (line_count == 0 || line_bursts[first_line] == 0) @(negedge clk);
+          hold_b = 1'b1;
+          while ((open_writes < AXI_MAX_OUTSTANDING || full_cycles < 150) && waited < 5000) begin
+            @(negedge clk);
+            waited++;
+          end
+          if (open_writes != AXI_MAX_OUTSTANDING) begin
+            fail($sformatf("outstanding: %0d writes outstanding with responses held", open_writes));
+          end
+          // A whole burst is buffered behind the eight, so the ninth waited
+          if (lanes_sent / 4 - words_written < AXI_BURST_BEATS) begin
+            fail($sformatf("outstanding: only %0d words waiting", lanes_sent / 4 - words_written));
+          end
+          $display("outstanding: %0d words buffered behind eight writes",
+                   lanes_sent / 4 - words_written);
+          release_cycle = cycle;
+          hold_b = 1'b0;
+        end
+      join
+      wait_drained("outstanding");
+      if (open_peak != AXI_MAX_OUTSTANDING || full_cycles < 150) begin
+        fail($sformatf("outstanding: peak %0d, %0d cycles at eight", open_peak, full_cycles));
+      end
+      if (aw_at_full != 0) fail("outstanding: a ninth address was accepted");
+      if (aw_after_release == 0) fail("outstanding: no address after the responses returned");
+      if (complete_lines != line_count) fail("outstanding: lines dropped");
+      $display(
+          "outstanding: round %0d, %0d cycles with eight writes outstanding, %0d lines complete",
+          round, full_cycles, complete_lines);
+    end
+  endtask
+
   // Reset in the middle of a line, then normal traffic
   task automatic scenario_reset();
     int line;
@@ -1169,6 +1259,8 @@ module tb_dma;
     scenario_throughput();
     test_name = "dma_latency";
     scenario_latency();
+    test_name = "dma_outstanding";
+    scenario_outstanding();
     test_name = "dma_reset";
     scenario_reset();
 
