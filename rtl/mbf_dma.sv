@@ -5,7 +5,14 @@
 module mbf_dma
   import mbf_pkg::*;
   import mbf_dma_pkg::*;
-(
+#(
+    parameter  int FIFO_DEPTH  = mbf_dma_pkg::FIFO_DEPTH,
+    parameter  int RECORDS     = mbf_dma_pkg::RECORDS,
+    localparam int FIFO_ADDR_W = $clog2(FIFO_DEPTH),
+    localparam int FIFO_PTR_W  = FIFO_ADDR_W + 1,
+    localparam int REC_W       = $clog2(RECORDS),
+    localparam int REC_PTR_W   = REC_W + 1
+) (
     input  logic                                i_clk,
     input  logic                                i_rst_n,
     // Only the ring settings and the enable are used here
@@ -99,7 +106,9 @@ module mbf_dma
   logic                             ram_pop;
   logic                             open_axi_error;
 
-  mbf_dma_pack u_pack (
+  mbf_dma_pack #(
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_pack (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_slot_stride   (slot_stride),
@@ -215,7 +224,9 @@ module mbf_dma
 
   assign a_index = a_ptr[REC_W-1:0];
 
-  mbf_dma_issue u_issue (
+  mbf_dma_issue #(
+      .RECORDS(RECORDS)
+  ) u_issue (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_line_ctx       (i_line_ctx),
@@ -292,7 +303,9 @@ module mbf_dma
   // ==========================================================================
   // Write-data channel
   // ==========================================================================
-  mbf_dma_wchan u_wchan (
+  mbf_dma_wchan #(
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_wchan (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_cmd_valid  (wq_push),

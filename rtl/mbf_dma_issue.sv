@@ -5,7 +5,11 @@
 module mbf_dma_issue
   import mbf_pkg::*;
   import mbf_dma_pkg::*;
-(
+#(
+    parameter  int RECORDS   = mbf_dma_pkg::RECORDS,
+    localparam int REC_W     = $clog2(RECORDS),
+    localparam int REC_PTR_W = REC_W + 1
+) (
     input  logic                                              i_clk,
     input  logic                                              i_rst_n,
     // Descriptors use a few fields of the line's context and settings

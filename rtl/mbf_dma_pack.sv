@@ -5,7 +5,11 @@
 module mbf_dma_pack
   import mbf_pkg::*;
   import mbf_dma_pkg::*;
-(
+#(
+    parameter  int FIFO_DEPTH  = mbf_dma_pkg::FIFO_DEPTH,
+    localparam int FIFO_ADDR_W = $clog2(FIFO_DEPTH),
+    localparam int FIFO_PTR_W  = FIFO_ADDR_W + 1
+) (
     input  logic                                i_clk,
     input  logic                                i_rst_n,
     // Only the rejects, beam count and drop cause of a line are used here

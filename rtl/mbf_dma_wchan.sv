@@ -6,7 +6,10 @@ module mbf_dma_wchan
   import mbf_pkg::*;
   import mbf_dma_pkg::*;
 #(
-    parameter int CMD_DEPTH = 4
+    parameter  int CMD_DEPTH   = 4,
+    parameter  int FIFO_DEPTH  = mbf_dma_pkg::FIFO_DEPTH,
+    localparam int FIFO_ADDR_W = $clog2(FIFO_DEPTH),
+    localparam int FIFO_PTR_W  = FIFO_ADDR_W + 1
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
