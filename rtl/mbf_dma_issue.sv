@@ -157,7 +157,10 @@ module mbf_dma_issue
   assign snap_some     = snap_words_r != a_issued_r;
   assign a_req_ok      = a_state_r == A_DATA && !hold_r;
   assign a_ipd_req     = a_state_r == A_IPD && entry_free_r;
-  assign a_data_req    = a_req_ok && req_data_r;
+
+  // The snapshot learns of an error response two cycles late, so the error
+  // bit itself stops the next burst of the line
+  assign a_data_req    = a_req_ok && req_data_r && !i_rec_axi_error[a_index];
   assign a_discard_req = a_req_ok && req_discard_r;
 
   always_ff @(posedge i_clk) begin

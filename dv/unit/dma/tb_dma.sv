@@ -225,11 +225,18 @@ module tb_dma;
   typedef struct {
     longint ready_at;
     logic [1:0] resp;
+    int line;
   } b_t;
 
-  aw_t            aw_queue    [$];
-  logic   [128:0] w_queue     [$];
-  b_t             b_queue     [$];
+  // Error responses on line data, and the first cycle of each address
+  longint         line_error_at[MAX_LINES];
+  int             write_line;
+  longint         aw_first;
+  bit             aw_pending;
+
+  aw_t            aw_queue     [        $];
+  logic   [128:0] w_queue      [        $];
+  b_t             b_queue      [        $];
   longint         last_b_time;
   int             open_writes;
 
@@ -444,6 +451,7 @@ module tb_dma;
     longint addr = aw.addr;
     bit     error = 1'b0;
     resp = 2'b00;
+    write_line = -1;
     if (addr % 16 != 0) fail($sformatf("unaligned address %h", addr));
 
     if (addr >= desc_base() && addr < desc_base() + 16 * slot_count()) begin
@@ -491,6 +499,7 @@ module tb_dma;
         return;
       end
       line = desc_line[seq];
+      write_line = line;
       if (in_slot + 16 * (aw.len + 1) > slot_stride())
         fail($sformatf("burst at %h passes its slot", addr));
       if (in_slot + 16 * (aw.len + 1) > 16 * line_words(line)) begin
@@ -516,7 +525,28 @@ module tb_dma;
     end
   endtask
 
+  // An address loaded after a data error response of its line must not be
+  // a burst of that line. One loaded in the cycle after is granted with it.
+  task automatic check_data_after_error(longint addr);
+    longint offset = addr - ring_base();
+    longint slot;
+    logic [127:0] desc;
+    int seq;
+    if (addr >= desc_base() && addr < desc_base() + 16 * slot_count()) return;
+    if (offset < 0) return;
+    slot = offset / slot_stride();
+    if (slot >= slot_count()) return;
+    desc = mem_read(desc_base() + 16 * slot);
+    seq  = field(desc, D_SEQ, 32);
+    if (field(desc, D_STATE, 2) != ST_IN_PROGRESS || seq >= desc_count) return;
+    if (line_error_at[desc_line[seq]] >= 0 && aw_first > line_error_at[desc_line[seq]] + 1) begin
+      fail($sformatf("line %0d burst at %h issued after its error response", desc_line[seq], addr));
+    end
+  endtask
+
   initial begin
+    aw_pending       = 1'b0;
+    aw_first         = 0;
     hold_b           = 1'b0;
     open_peak        = 0;
     full_cycles      = 0;
@@ -534,6 +564,7 @@ module tb_dma;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      aw_pending = 1'b0;
       aw_queue.delete();
       w_queue.delete();
       b_queue.delete();
@@ -543,6 +574,14 @@ module tb_dma;
       bvalid  <= 1'b0;
     end else begin
       // Handshakes of this edge
+      if (awvalid && !aw_pending) aw_first = cycle;
+      if (bvalid && bready && bresp[1] && b_queue.size() != 0 && b_queue[0].line >= 0) begin
+        if (line_error_at[b_queue[0].line] < 0) line_error_at[b_queue[0].line] = cycle;
+      end
+      if (awvalid && awready) begin
+        check_data_after_error(longint'(awaddr));
+      end
+      aw_pending = awvalid && !awready;
       if (awvalid && awready) begin
         aw_t aw;
         if (awsize != 3'd4 || awburst != 2'b01 || awid != '0 || awlock || awcache != 4'b0010 ||
@@ -590,6 +629,7 @@ module tb_dma;
         if (b.ready_at < last_b_time) b.ready_at = last_b_time;
         last_b_time = b.ready_at;
         b.resp = resp;
+        b.line = write_line;
         b_queue.push_back(b);
       end
 
@@ -751,6 +791,7 @@ module tb_dma;
     line_event[line]      = 0;
     line_bursts[line]     = 0;
     line_released[line]   = 1'b0;
+    line_error_at[line]   = -1;
     line_desc[line]       = desc_count;
     line_lane_base[line]  = lane_store.size();
     desc_line[desc_count] = line;
