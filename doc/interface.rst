@@ -904,7 +904,9 @@ FIFO full               A word of the line finds the 256-word FIFO full. The
 Slot end                A word of the line would pass the end of its slot.
                         Same outcome as a full FIFO.
 Data error              Error response on a data burst. The line is dropped
-                        with cause AXI and one AXI event.
+                        with cause AXI and one AXI event. No address of a
+                        burst of the line appears on AW later than the
+                        cycle after the response handshake.
 In-progress error       Error response on the in-progress descriptor. No data
                         is written for the line, its samples are discarded and
                         its final descriptor carries cause AXI, with one AXI
