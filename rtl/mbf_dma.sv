@@ -6,8 +6,8 @@ module mbf_dma
   import mbf_pkg::*;
   import mbf_dma_pkg::*;
 #(
-    parameter  int FIFO_DEPTH  = mbf_dma_pkg::FIFO_DEPTH,
-    parameter  int RECORDS     = mbf_dma_pkg::RECORDS,
+    parameter  int FIFO_DEPTH  = mbf_dma_pkg::DMA_FIFO_WORDS,
+    parameter  int RECORDS     = mbf_dma_pkg::DMA_RECORDS,
     localparam int FIFO_ADDR_W = $clog2(FIFO_DEPTH),
     localparam int FIFO_PTR_W  = FIFO_ADDR_W + 1,
     localparam int REC_W       = $clog2(RECORDS),

@@ -6,7 +6,7 @@ module mbf_dma_issue
   import mbf_pkg::*;
   import mbf_dma_pkg::*;
 #(
-    parameter  int RECORDS   = mbf_dma_pkg::RECORDS,
+    parameter  int RECORDS   = mbf_dma_pkg::DMA_RECORDS,
     localparam int REC_W     = $clog2(RECORDS),
     localparam int REC_PTR_W = REC_W + 1
 ) (

@@ -6,7 +6,7 @@ module mbf_dma_pack
   import mbf_pkg::*;
   import mbf_dma_pkg::*;
 #(
-    parameter  int FIFO_DEPTH  = mbf_dma_pkg::FIFO_DEPTH,
+    parameter  int FIFO_DEPTH  = mbf_dma_pkg::DMA_FIFO_WORDS,
     localparam int FIFO_ADDR_W = $clog2(FIFO_DEPTH),
     localparam int FIFO_PTR_W  = FIFO_ADDR_W + 1
 ) (

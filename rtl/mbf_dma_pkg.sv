@@ -9,9 +9,7 @@ package mbf_dma_pkg;
   // --------------------------------------------------------------------------
   // Output FIFO and packing
   // --------------------------------------------------------------------------
-  localparam int FIFO_DEPTH = 256;
-  localparam int FIFO_ADDR_W = $clog2(FIFO_DEPTH);
-  localparam int FIFO_PTR_W = FIFO_ADDR_W + 1;
+  localparam int DMA_FIFO_WORDS = 256;
   localparam int LANE_W = 32;
   localparam int WORD_LANES = AXI_DATA_W / LANE_W;
   localparam int CARRY_LANES = WORD_LANES - 1;
@@ -93,14 +91,13 @@ package mbf_dma_pkg;
   // Line records and the response queue
   // --------------------------------------------------------------------------
   // One line record per tag, so a record is always free for a new line
-  localparam int RECORDS = LINE_TAGS;
-  localparam int REC_W = $clog2(RECORDS);
-  localparam int REC_PTR_W = REC_W + 1;
+  localparam int DMA_RECORDS = LINE_TAGS;
+  localparam int REC_INDEX_W = $clog2(DMA_RECORDS);
   localparam int RESP_DEPTH = AXI_MAX_OUTSTANDING;
   localparam int RESP_PTR_W = $clog2(RESP_DEPTH) + 1;
   localparam int OUTSTANDING_W = $clog2(AXI_MAX_OUTSTANDING) + 1;
 
-  typedef logic [REC_W-1:0] rec_index_t;
+  typedef logic [REC_INDEX_W-1:0] rec_index_t;
 
   typedef struct packed {
     resp_kind_e  kind;
