@@ -252,9 +252,11 @@ reads and 9 sequencer reads, the first and last of them sequencer reads), and
 that of the geometry memory is 64 cycles. A read asks for the port from the
 first access cycle, a write from the setup cycle.
 
-Only a line-table write to word 0 of the walk entry can lengthen a line
-setup, and only by one cycle, when the delay engine starts its reads in the
-cycle after the write. Register reads never delay a setup. The assertions
+Register reads never delay a line setup. Only a write that makes the
+sequencer read again can: a line-table write to word 0 of the walk entry, by
+one cycle when the delay engine starts its reads in the cycle after the
+write, and a WALK_POS write, which is allowed only while the block is
+disabled. The assertions
 ``a_wait_bound`` of ``mbf_regs`` and ``a_line_precedence``,
 ``a_geo_precedence`` and ``a_walk_write_held`` of ``mbf_regs_ram`` check
 these rules in every simulation.
