@@ -450,10 +450,10 @@ and never steps by more than one. The applied fraction is
 
    f = T32 - 32 ptr
 
-and o_frac is f held to [-32, 63]. A pair with f < -32 is marked under, which
-the DELAY check of the interface uses. On a tap line every pair takes
-ptr = n0 + k (modulo 2^16) and frac = 0. A token beat leaves pointers and
-fractions unchanged.
+and o_frac is f held to [-32, 63]. A pair with f < -32 or f > 63 is marked
+outside, which the DELAY check of the interface uses. On a tap line every
+pair takes ptr = n0 + k (modulo 2^16) and frac = 0. A token beat leaves
+pointers and fractions unchanged.
 
 4.7 Latency
 -----------

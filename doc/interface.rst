@@ -145,7 +145,10 @@ depth step s = depth_step / 2^14 is 1/2 for an ordinary focused line, which
 makes the round-trip time advance one sample per output sample. A tilted
 plane-wave or diverging-wave line uses s = 1 / (1 + cos(alpha - theta)) of
 its fastest beam, so its delay also advances at most one sample per output
-sample. Members of a compounding group must share one depth step.
+sample. The read pointer never advances by more than one sample per output
+sample, so with a larger step the delay of a weighted pair runs ahead of its
+pointer and the line is dropped with DELAY (section 8). Members of a
+compounding group must share one depth step.
 
 4.3 Firing order and descriptors
 --------------------------------
@@ -940,9 +943,11 @@ table below. A line keeps the first cause that is reported for it.
    * - Weighted pair's pointer more than 15 samples above its window base
      - 5 WINDOW
      - Line dropped, the index is clamped and never wraps
-   * - Weighted pair's delay fraction below -1 sample
+   * - Weighted pair's delay fraction outside the applied range of -1 to
+       63/32 sample, so its delay is below its pointer by more than one
+       sample or above it by two samples or more
      - 6 DELAY
-     - Line dropped
+     - Line dropped, the fraction is clamped
    * - ``i_adc_valid`` low between the line's trigger and its last output
        sample at the front
      - 7 ADC

@@ -280,21 +280,25 @@ sample, exactly.
 5.3 Delay error
 ---------------
 
-A pair whose unclamped fraction is below -1 sample (f < -32) is a delay error
-when i_active[c][b] is high in the cycle the sample is taken at F0
-(o_front_valid and i_advance). The first such sample of a line sends one
+A pair whose unclamped fraction lies outside the applied range, below -1
+sample (f < -32) or above 63/32 sample (f > 63), is a delay error when
+i_active[c][b] is high in the cycle the sample is taken at F0 (o_front_valid
+and i_advance). The first such sample of a line sends one
 o_event with cause DROP_DELAY, the line's tag, no flags and a zero overrange
 count, one cycle after that sample. No further event is sent for the line.
-The datapath continues with o_frac = -32 on the pair. Tap lines and token
-beats raise no delay error.
+The datapath continues with o_frac clamped to -32 or 63 on the pair. Tap
+lines and token beats raise no delay error.
 
 5.4 Saturation
 --------------
 
 o_frac is held at 63 when the pointer lags the delay by two samples or more,
-which a depth step that follows the fastest beam of the line never causes.
-The pointer is held at 0 for a negative delay and at 65535 above the pointer
-range. Neither case raises an event.
+which a depth step that follows the fastest beam of the line never causes,
+and at -32 when the delay falls more than one sample below the pointer. The
+pointer is held at 0 for a negative delay and at 65535 above the pointer
+range, and the fraction then leaves its range. Each of these is a delay error
+on an active pair (section 5.3) and is clamped silently only on a pair that
+is not active.
 
 5.5 Geometry scale
 ------------------

@@ -576,7 +576,7 @@ module mbf_delay
   // ==========================================================================
   // Channel and beam pairs
   // ==========================================================================
-  logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] under;
+  logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] outside;
   logic                                   front_load;
 
   assign front_load = en && beat_r[BEAT_STAGES-1].valid;
@@ -603,7 +603,7 @@ module mbf_delay
           .i_front_depth(beat_r[BEAT_STAGES-1].depth),
           .o_ptr        (o_ptr[c][b]),
           .o_frac       (o_frac[c][b]),
-          .o_under      (under[c][b])
+          .o_outside    (outside[c][b])
       );
     end
   end
@@ -629,7 +629,7 @@ module mbf_delay
   logic reported_r;
 
   assign delay_hit  = o_front_valid && i_advance && !o_front_marker.token && !o_line_tap
-                      && |(under & i_active);
+                      && |(outside & i_active);
   assign delay_fire = delay_hit && !reported_r;
 
   always_ff @(posedge i_clk) begin

@@ -29,7 +29,7 @@ module mbf_delay_pair
     // F0
     output ptr_t         o_ptr,
     output frac_t        o_frac,
-    output logic         o_under
+    output logic         o_outside
 );
 
   localparam int FRAC_FULL_W = T32_W + 1;
@@ -43,6 +43,8 @@ module mbf_delay_pair
   ptr_t cand;
   ptr_t ptr_nxt;
   logic signed [FRAC_FULL_W-1:0] frac_full;
+  logic below;
+  logic above;
 
   // --------------------------------------------------------------------------
   // Receive distance
@@ -87,18 +89,22 @@ module mbf_delay_pair
     frac_full = FRAC_FULL_W'(total_r) - FRAC_FULL_W'($signed({1'b0, ptr_nxt, {FRAC_BITS{1'b0}}}));
   end
 
+  // Applied range
+  assign below = frac_full < FRAC_FULL_W'(FRAC_MIN);
+  assign above = frac_full > FRAC_FULL_W'(FRAC_MAX);
+
   always_ff @(posedge i_clk) begin
     if (i_front_load && !i_front_token) begin
       if (i_front_tap) begin
-        o_ptr   <= ptr_t'(i_front_depth);
-        o_frac  <= '0;
-        o_under <= 1'b0;
+        o_ptr     <= ptr_t'(i_front_depth);
+        o_frac    <= '0;
+        o_outside <= 1'b0;
       end else begin
-        o_ptr   <= ptr_nxt;
-        o_under <= frac_full < FRAC_FULL_W'(FRAC_MIN);
-        if (frac_full < FRAC_FULL_W'(FRAC_MIN)) begin
+        o_ptr     <= ptr_nxt;
+        o_outside <= below || above;
+        if (below) begin
           o_frac <= frac_t'(FRAC_MIN);
-        end else if (frac_full > FRAC_FULL_W'(FRAC_MAX)) begin
+        end else if (above) begin
           o_frac <= frac_t'(FRAC_MAX);
         end else begin
           o_frac <= frac_t'(frac_full);

@@ -624,15 +624,24 @@ module tb_delay #(
     if (diff < -1.0 + 1.0 / 32.0 && $signed(frac[c][b]) == -32) begin
       return;
     end
-    // A pointer that lags holds the fraction at its top
+    // A pointer that lags holds the fraction at its top, which is a delay
+    // error on an active pair
     if (diff > 63.0 / 32.0 + 1.0 / 32.0) begin
       if ($signed(frac[c][b]) != 63) begin
         $error("line %0d k %0d pair %0d/%0d fraction %0d not held at 63", id, k, c, b, int'($signed
                (frac[c][b])));
         errors++;
       end
+      if (is_active) begin
+        event_expected[id] = 1'b1;
+        event_allowed[id]  = 1'b1;
+        beat_definite      = 1'b1;
+      end
       lagged++;
       return;
+    end
+    if (diff > 63.0 / 32.0 - 1.0 / 32.0 && is_active) begin
+      event_allowed[id] = 1'b1;
     end
     if (diff > 63.0 / 32.0 - 1.0 / 32.0 && $signed(frac[c][b]) == 63) begin
       return;
@@ -807,6 +816,25 @@ module tb_delay #(
     add_line("diverging", 0, 2, 64, 3.0e-3, SAMPLES, 10.0 * deg, 0.5 * deg, 0.0, 0.0, 0.0, 0.0,
              -10.0e-3);
 
+    // Plane wave tilted 40 degrees with its beams steered along it, which
+    // takes a depth step of 1/2, and the same line with the step of a 40-degree
+    // tilt under beams straight down
+    add_line("plane40", 0, 1, 64, 5.0e-3, 400, 40.0 * deg, 0.5 * deg, 0.0, 0.0, 0.0, 40.0 * deg,
+             0.0);
+    step_override = $rtoi(16384.0 / (1.0 + $cos(40.0 * deg)) + 0.5);
+    add_line("plane40_wrong_step", 0, 1, 64, 5.0e-3, 400, 40.0 * deg, 0.5 * deg, 0.0, 0.0, 0.0,
+             40.0 * deg, 0.0);
+    add_token(0);
+
+    // Diverging wave from a source on the beam axis, with a step of 1/2 and of 0.6
+    step_override = 0;
+    add_line("diverging_axis", 0, 2, 64, 5.0e-3, 400, 0.0, 0.5 * deg, 0.0, 0.0, 0.0, 0.0,
+             -10.0e-3);
+    step_override = 9830;
+    add_line("diverging_wrong_step", 0, 2, 64, 5.0e-3, 400, 0.0, 0.5 * deg, 0.0, 0.0, 0.0, 0.0,
+             -10.0e-3);
+    step_override = 0;
+
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     run_lines();
@@ -882,6 +910,20 @@ module tb_delay #(
     for (int i = 0; i < line_count; i++) begin
       if (lines[i].name == "delay_error" && event_count[i] != 1) begin
         $error("steep plane-wave line %0d raised no delay error", i);
+        errors++;
+      end
+    end
+    for (int i = 0; i < line_count; i++) begin
+      if ((lines[i].name == "plane40_wrong_step" || lines[i].name == "diverging_wrong_step"
+           || lines[i].name == "lag") && event_count[i] != 1) begin
+        $error("line %0d (%s) with too large a depth step raised %0d delay errors", i,
+               lines[i].name, event_count[i]);
+        errors++;
+      end
+      if ((lines[i].name == "plane40" || lines[i].name == "diverging_axis")
+          && event_count[i] != 0) begin
+        $error("line %0d (%s) with its own depth step raised %0d delay errors", i, lines[i].name,
+               event_count[i]);
         errors++;
       end
     end
