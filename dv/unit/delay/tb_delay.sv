@@ -463,10 +463,41 @@ module tb_delay #(
   int setup_longest = 0;
   logic [NUM_CHANNELS-1:0] channels_seen;
 
+  // The preload port is high exactly from a line's setup done until its start
+  // is taken, and never for a token
+  int preload_ts;
+  int setup_ts;
+  bit preload_open = 1'b0;
+  int preload_checked = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      preload_open = 1'b0;
+    end else begin
+      if (next_valid != (preload_open || setup_done)
+          || (next_valid && next_ts != timestamp_t'(setup_done ? setup_ts : preload_ts))) begin
+        $error("preload valid %0b timestamp %0d, expected %0b for timestamp %0d", next_valid,
+               next_ts, preload_open || setup_done, setup_done ? setup_ts : preload_ts);
+        errors++;
+      end
+      if (next_valid) begin
+        preload_checked++;
+      end
+      if (setup_done) begin
+        preload_ts   = setup_ts;
+        preload_open = 1'b1;
+      end
+      if (front_valid && advance && front_marker.start && !front_marker.token) begin
+        preload_open = 1'b0;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (setup_entry_valid) begin
         while (lines[setup_line].token) setup_line++;
+        setup_ts      = lines[setup_line].ts;
         channels_seen = '0;
         if (setup_tag != line_tag_t'(lines[setup_line].tag)
             || setup_entry.start_sample != 16'(lines[setup_line].start)
@@ -926,6 +957,10 @@ module tb_delay #(
                event_count[i]);
         errors++;
       end
+    end
+    if (preload_checked == 0) begin
+      $error("the preload port was never checked");
+      errors++;
     end
     foreach (worst[name]) begin
       $display("WORST %s %0.6f", name, worst[name]);
