@@ -470,7 +470,8 @@ constants (two multipliers, one operation per cycle, eight more for the
 plane-wave terms run during the sweep), 64 geometry reads and a pipeline of
 18 cycles. The line table returns its data two cycles after a grant. With
 grants in the cycle of each request, o_setup_done pulses 120 cycles after the
-request was taken. Every cycle without a grant adds one cycle.
+request was taken, within the budget of 128 cycles. Every cycle without a
+grant adds one cycle.
 
 4.8 Accuracy and valid ranges
 -----------------------------

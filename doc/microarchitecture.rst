@@ -260,8 +260,8 @@ o_setup_entry_valid       One cycle after the last line-table word, with o_setup
                           cycle with o_cfg_tag and o_cfg.
 o_setup_origin            Valid when o_setup_done pulses, and held until the next
                           o_setup_entry_valid.
-o_setup_elem_valid        64 pulses, one per channel, in the order of the geometry
-                          reads, with o_setup_channel, o_setup_elem and o_setup_pos.
+o_setup_elem_valid        64 pulses, one per channel, in channel order 0 to 63, with
+                          o_setup_channel, o_setup_elem and o_setup_pos.
 o_setup_done              One pulse after the last channel. o_next_valid rises in the
                           next cycle.
 ========================  =============================================================
@@ -300,7 +300,15 @@ range, and the fraction then leaves its range. Each of these is a delay error
 on an active pair (section 5.3) and is clamped silently only on a pair that
 is not active.
 
-5.5 Geometry scale
+5.5 Setup time
+--------------
+
+Setup is done (o_setup_done) at most 128 cycles after its request is taken,
+not counting the cycles in which o_lt_req or o_geo_req is high without its
+grant. With every read granted at once it takes 120 cycles (section 4.7 of the
+datapath). An assertion checks the bound on every setup.
+
+5.6 Geometry scale
 ------------------
 
 i_geo_scale is taken through a register, so a scale must be stable from one

@@ -672,6 +672,54 @@ module mbf_delay
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> setup_state_r == SU_IDLE)
   else $error("mbf_delay: request taken during a setup");
 
+  // Setup budget, counted from the request without the cycles in which a
+  // table read waits for its grant
+  localparam int SETUP_BUDGET = 128;
+
+  int   setup_age_r;
+  logic setup_open_r;
+  logic read_refused;
+
+  assign read_refused = (o_lt_req && !i_lt_gnt) || (o_geo_req && !i_geo_gnt);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      setup_open_r <= 1'b0;
+      setup_age_r  <= 0;
+    end else if (accept && !i_req.token) begin
+      setup_open_r <= 1'b1;
+      setup_age_r  <= 0;
+    end else if (setup_open_r) begin
+      if (!read_refused) begin
+        setup_age_r <= setup_age_r + 1;
+      end
+      if (o_setup_done) begin
+        setup_open_r <= 1'b0;
+      end
+    end
+  end
+
+  a_setup_budget :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup_open_r |-> setup_age_r < SETUP_BUDGET)
+  else $error("mbf_delay: setup past its budget of %0d cycles", SETUP_BUDGET);
+
+  // The aperture engine's switch time rests on the channel order of the broadcast
+  logic [CHANNEL_COUNT_W-1:0] broadcast_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || o_setup_entry_valid) begin
+      broadcast_count_r <= '0;
+    end else if (o_setup_elem_valid) begin
+      broadcast_count_r <= broadcast_count_r + 1'b1;
+    end
+  end
+
+  a_broadcast_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_setup_elem_valid |-> o_setup_channel == broadcast_count_r[CHANNEL_W-1:0]
+                                          && !broadcast_count_r[CHANNEL_W])
+  else $error("mbf_delay: channel %0d broadcast out of order", o_setup_channel);
+
   a_loaded_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    shadow_state_r == SH_LOADED && front_start_taken
