@@ -169,12 +169,29 @@ Triggers while the block is disabled are ignored and yield no descriptor.
 4.4 Firing interval
 -------------------
 
-The front produces at most one output sample per cycle and a line switch can
-cost up to 16 cycles. A trigger must therefore follow the previous accepted
-trigger by at least the previous line's length plus 16 cycles. A trigger that
-arrives sooner sets the EARLY_TRIGGER status bit and the early flag of its
-line. It is still accepted, and the firing queue and the ring absorb the
-backlog until they would overrun.
+The front produces at most one output sample per cycle. A line leaves the
+firing queue at the earliest in the cycle after the first output sample of
+the line ahead of it is taken at the front, and its setup is done at most 128
+cycles after it leaves. With every table read granted in its request cycle,
+setup takes 120 cycles, and each cycle in which a setup read waits for its
+grant adds one.
+
+A line switch loses at most 16 cycles at the front. The lost cycles are
+counted from the latest of the three events below to the cycle in which the
+next line's first output sample is taken, less one.
+
+* The last output sample of the previous line, or a token, is taken.
+* The setup of the next line is done.
+* The next line's first output sample waits for a sample that a weighted pair
+  reads and that is not yet written to the ring.
+
+A trigger must therefore follow the previous accepted trigger by at least
+max(L + 16, 144) cycles, where L is the length of the previous accepted line
+and 144 is the setup time of 128 cycles plus the switch. The front keeps up
+with lines fired at exactly this interval. A trigger that arrives sooner sets
+the EARLY_TRIGGER status bit and the early flag of its line. It is still
+accepted, and the firing queue and the ring absorb the backlog until they
+would overrun.
 
 5. Registers and tables
 =======================
@@ -656,10 +673,10 @@ until it is released.
 
 Let T be the timestamp and L the length of the last trigger accepted as a
 line. A trigger that is accepted as a line with timestamp t is early when
-(t - T) mod 2^32 < L + 16. It is still accepted. The sequencer sets
-EVENTS.EARLY_TRIGGER and sends one line event with flags.early_trigger for the
-new tag in the cycle after the allocation. Tokens and BUSY rejects are not
-checked and do not move T.
+(t - T) mod 2^32 < max(L + 16, 144), the interval of section 4.4. It is still
+accepted. The sequencer sets EVENTS.EARLY_TRIGGER and sends one line event
+with flags.early_trigger for the new tag in the cycle after the allocation.
+Tokens and BUSY rejects are not checked and do not move T.
 
 6.8 Line context store
 ----------------------

@@ -96,6 +96,30 @@ table and its position scaled to sample-distance units, then a done pulse.
 The aperture engine and the rotation unit keep the broadcast in shadow state
 and switch to it on the F0 beat that carries the new line's start marker.
 
+Each unit's share of a line switch (section 4.4 of the interface) is listed
+below. The shares overlap, so the switch costs the largest of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Unit
+     - Cycles lost at the switch
+   * - Delay engine
+     - None when the next setup is done before the last sample of the
+       previous line leaves the tracker. Otherwise the start beat reaches F0
+       6 cycles after ``o_setup_done``.
+   * - Delay buffer
+     - The start beat is ready at most 8 cycles after the previous line's
+       last beat, or after the last needed sample is written
+       (section 3.5 of the datapath).
+   * - Aperture engine
+     - Zones 0 and 1 are ready at most 15 cycles after ``o_setup_done``, with
+       the channels broadcast in channel order (section 5.6 of the
+       datapath).
+
+``mbf_top`` asserts the bound of 16 cycles on every switch.
+
 2.3 Line context store
 ----------------------
 

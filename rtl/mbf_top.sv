@@ -606,6 +606,63 @@ module mbf_top
 
   a_advance_needs_front :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) advance |-> front_valid);
+
+  // --------------------------------------------------------------------------
+  // Line switch
+  // --------------------------------------------------------------------------
+  // The cycles lost between two lines count from the latest of the previous
+  // beat with a last marker, the next line's setup done, and the last cycle
+  // in which its start beat waited for a sample not yet in the ring.
+  localparam int SWITCH_CYCLES = 16;
+
+  logic                                   start_beat;
+  logic                                   start_data_ready;
+  logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] switch_need;
+  logic                                   switch_open_r;
+  int                                     switch_lost_r;
+
+  assign start_beat = front_valid && front_marker.start && !front_marker.token;
+
+  always_comb begin
+    start_data_ready = 1'b1;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        switch_need[c][b] = line_tap ? 1'b0 : active[c][b];
+      end
+    end
+    for (int t = 0; t < NUM_TAP_CHANNELS; t++) begin
+      switch_need[line_tap_channels[t]][0] |= line_tap;
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        if (switch_need[c][b]
+            && $signed(u_dbuf.ring_count_r - (line_ts + timestamp_t'(front_ptr[c][b]))) <= 0) begin
+          start_data_ready = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      switch_open_r <= 1'b0;
+      switch_lost_r <= 0;
+    end else if ((advance && front_marker.last) || setup_done
+                 || (start_beat && !start_data_ready)) begin
+      switch_open_r <= 1'b1;
+      switch_lost_r <= 0;
+    end else begin
+      if (advance && start_beat) begin
+        switch_open_r <= 1'b0;
+      end
+      switch_lost_r <= switch_lost_r + 1;
+    end
+  end
+
+  a_line_switch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   switch_open_r && advance && start_beat |-> switch_lost_r <= SWITCH_CYCLES)
+  else $error("line switch lost %0d cycles", switch_lost_r);
 `endif
 
 endmodule
