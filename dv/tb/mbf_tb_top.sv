@@ -590,6 +590,7 @@ module mbf_tb_top
   `include "mbf_test_scene.svh"
   `include "mbf_test_review.svh"
   `include "mbf_test_perf.svh"
+  `include "mbf_test_interval.svh"
 
   initial begin
     longint unsigned limit;
@@ -628,6 +629,7 @@ module mbf_tb_top
       default: begin
         bit found;
         run_perf_test(test_name, found);
+        if (!found) run_interval_test(test_name, found);
         if (!found) test_fail("unknown test");
       end
     endcase
