@@ -635,8 +635,9 @@ module mbf_top
     end
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int b = 0; b < NUM_BEAMS; b++) begin
-        if (switch_need[c][b]
-            && $signed(u_dbuf.ring_count_r - (line_ts + timestamp_t'(front_ptr[c][b]))) <= 0) begin
+        if (switch_need[c][b] && $signed(
+                u_dbuf.ring_count_r - (line_ts + timestamp_t'(front_ptr[c][b]))
+            ) <= 0) begin
           start_data_ready = 1'b0;
         end
       end

@@ -16,7 +16,7 @@ localparam int INTERVAL_JITTER = 3;
 // Each line start taken at F0 is logged with the ADC sample index of its
 // cycle, so that its delay after the trigger is known in cycles.
 bit     interval_monitor = 1'b0;
-longint interval_start   [$];
+longint interval_start          [$];
 
 always @(posedge clk) begin
   if (interval_monitor && rst_n && u_dut.advance && u_dut.front_marker.start
@@ -61,8 +61,10 @@ task automatic interval_run(int length, int start_sample);
   check_scoreboard();
 
   if (interval_start.size() != INTERVAL_LINES) begin
-    test_fail($sformatf("length %0d: %0d start beats for %0d lines", length, interval_start.size(),
-                        INTERVAL_LINES));
+    test_fail(
+        $sformatf(
+        "length %0d: %0d start beats for %0d lines", length, interval_start.size(), INTERVAL_LINES
+        ));
   end
   low  = interval_start[INTERVAL_SETTLE] - (first + longint'(INTERVAL_SETTLE) * interval);
   high = low;
@@ -71,11 +73,17 @@ task automatic interval_run(int length, int start_sample);
     if (delay < low) low = delay;
     if (delay > high) high = delay;
   end
-  $display("MEASURE short_lines length=%0d start=%0d interval=%0d start_delay_first=%0d min=%0d max=%0d",
-           length, start_sample, interval, interval_start[0] - first, low, high);
+  $display(
+      "MEASURE short_lines length=%0d start=%0d interval=%0d start_delay_first=%0d min=%0d max=%0d",
+      length, start_sample, interval, interval_start[0] - first, low, high);
   if (high - low > INTERVAL_JITTER) begin
-    test_fail($sformatf("length %0d at interval %0d: start delay spreads from %0d to %0d cycles",
-                        length, interval, low, high));
+    test_fail($sformatf(
+              "length %0d at interval %0d: start delay spreads from %0d to %0d cycles",
+              length,
+              interval,
+              low,
+              high
+              ));
   end
 endtask
 

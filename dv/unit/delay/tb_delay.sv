@@ -859,8 +859,7 @@ module tb_delay #(
 
     // Diverging wave from a source on the beam axis, with a step of 1/2 and of 0.6
     step_override = 0;
-    add_line("diverging_axis", 0, 2, 64, 5.0e-3, 400, 0.0, 0.5 * deg, 0.0, 0.0, 0.0, 0.0,
-             -10.0e-3);
+    add_line("diverging_axis", 0, 2, 64, 5.0e-3, 400, 0.0, 0.5 * deg, 0.0, 0.0, 0.0, 0.0, -10.0e-3);
     step_override = 9830;
     add_line("diverging_wrong_step", 0, 2, 64, 5.0e-3, 400, 0.0, 0.5 * deg, 0.0, 0.0, 0.0, 0.0,
              -10.0e-3);
