@@ -108,11 +108,11 @@ below. The shares overlap, so the switch costs the largest of them.
    * - Delay engine
      - None when the next setup is done before the last sample of the
        previous line leaves the tracker. Otherwise the start beat reaches F0
-       6 cycles after ``o_setup_done``.
+       at most 6 cycles after ``o_setup_done``.
    * - Delay buffer
      - The start beat is ready at most 8 cycles after the previous line's
-       last beat, or after the last needed sample is written
-       (section 3.5 of the datapath).
+       last beat when its samples are already in the ring (section 3.5 of
+       the datapath).
    * - Aperture engine
      - Zones 0 and 1 are ready at most 15 cycles after ``o_setup_done``, with
        the channels broadcast in channel order (section 5.6 of the

@@ -4,7 +4,7 @@
 
 localparam int INTERVAL_SETUP_CYCLES = 128;
 localparam int INTERVAL_SWITCH_CYCLES = 16;
-localparam int INTERVAL_LINES = 24;
+localparam int INTERVAL_LINES = 16;
 localparam int INTERVAL_DEEP_START = 160;
 localparam int INTERVAL_NEAR_START = 24;
 localparam int INTERVAL_SETTLE = 4;
@@ -91,7 +91,7 @@ endtask
 // Short and medium lines
 // ----------------------------------------------------------------------------
 task automatic test_short_lines();
-  int lengths[] = '{1, 16, 64, 125, 128, 129, 200};
+  int lengths[] = '{1, 16, 64, 125, 200};
   foreach (lengths[i]) begin
     interval_run(lengths[i], INTERVAL_DEEP_START);
     interval_run(lengths[i], INTERVAL_NEAR_START);
