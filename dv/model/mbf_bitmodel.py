@@ -448,37 +448,52 @@ class LineResult:
     tap: np.ndarray = None           # (length, 4) raw 16-bit tap samples
 
 
-def line(values, flags, line_ts, entry, tables, has_wave_tx=True, accept=False):
-    """Expected beam-filter output of one line from the conditioned ring data.
-
-    Values and flags are (64, samples) with absolute sample index on axis 1.
-    A sample outside the stream counts as lost, which stands in for a ring
-    overrun. DELAY is checked after the delay buffer's own causes, because its
-    place among them is not given yet.
-    """
+def needed_pairs(entry, tables, has_wave_tx=True, accept=False):
+    """Pointer, fraction, weight and needed flag of every pair and sample."""
     count = max(entry.length, 1)
     ptr, frac = delay_engine(entry, tables, has_wave_tx)
     weights = zone_weights(entry, tables, accept)
     zone = np.arange(count) // ZONE
     weight = weights[zone]
     active = (weight != 0) | (weights[zone + 1] != 0)
+    if entry.tap:
+        active = np.zeros_like(active)
+        active[:, list(entry.tap_channels), 0] = True
+    return ptr, frac, weight, active
+
+
+def line(values, flags, line_ts, entry, tables, has_wave_tx=True, accept=False, late=None,
+         pairs=None):
+    """Expected beam-filter output of one line from the conditioned ring data.
+
+    Values and flags are (64, samples) with absolute sample index on axis 1.
+    A sample outside the stream counts as lost, and so does a needed sample
+    that late marks (samples, 64, 4) as overwritten before the front took it.
+    DELAY is checked after the delay buffer's own causes, because its place
+    among them is not given yet, and a fraction outside the applied range on
+    either side raises it.
+    """
+    count = max(entry.length, 1)
+    ptr, frac, weight, active = pairs or needed_pairs(entry, tables, has_wave_tx, accept)
 
     # Window selection
     base = ptr.min(axis=2, keepdims=True)
     index = ptr - base
     where = line_ts + base + np.minimum(index, WINDOW_DEPTH - 1)
     lost = (where < 0) | (where >= values.shape[1])
+    if late is not None:
+        lost = lost | late
     where = np.clip(where, 0, values.shape[1] - 1)
     channel = np.arange(CHANNELS)[None, :, None]
     sample = np.where(lost, 0, values[channel, where])
     overrange = flags[channel, where] & ~lost
 
-    # Needed pairs and checks
+    # Checks on needed pairs, tap lines have no delay check
+    outside = (frac < FRAC_MIN) | (frac > FRAC_MAX)
     if entry.tap:
-        active = np.zeros_like(active)
-        active[:, list(entry.tap_channels), 0] = True
+        outside = np.zeros_like(outside)
     checks = [(DROP_OVERRUN, active & lost), (DROP_WINDOW, active & (index > WINDOW_DEPTH - 1)),
-              (DROP_DELAY, active & (frac < FRAC_MIN))]
+              (DROP_DELAY, active & outside)]
     cause, cause_sample = DROP_NONE, count
     for name, hit in checks:
         beats = np.nonzero(hit.any(axis=(1, 2)))[0]
@@ -910,6 +925,38 @@ class Block:
                              self.active[TABLE_FILT])
 
 
+def read_back(block, address):
+    """APB read data of a table word as the register file returns it."""
+    place = table_of(address)
+    if place is None:
+        raise ValueError(f"0x{address:05x} is not a table address")
+    table, bank = place
+    value = block.memory.get(address, 0) & 0xFFFFFFFF
+
+    def extend(width):
+        return signed(value, width) & 0xFFFFFFFF
+
+    if table == TABLE_LINE:
+        return value
+    if table == TABLE_GEOM:
+        offset = address - geom_base(bank)
+        if offset == 0:
+            return value
+        part = (offset - 0x10) % 16
+        return {0x0: extend(24), 0x4: extend(24), 0x8: value, 0xC: value & 1}[part]
+    if table == TABLE_APOD:
+        return value & 0xFFF
+    offset = address - filt_base(bank)
+    if offset < 0x80:
+        return extend(18)
+    if offset < 0x180:
+        return value & 0xFFFF
+    if offset == 0x180:
+        return value & 0x1F
+    part = (offset - 0x200) % 0x10
+    return {0x0: value & 0xFFFF, 0x4: value & 0xFFFFFF, 0x8: extend(24)}[part]
+
+
 def program(writes):
     block = Block()
     for address, data in writes:
@@ -978,6 +1025,33 @@ def walk(block, triggers, build):
 # Whole block
 # ----------------------------------------------------------------------------
 
+FIRING_QUEUE   = 4
+MIN_INTERVAL   = 144          # shortest firing interval of a short line
+SWITCH_MAX     = 16           # cycles a line switch may cost
+SETUP_MIN      = 120          # setup with every table read granted at once
+SETUP_MAX      = 128          # setup budget from leaving the queue
+LOAD_MAX       = 24           # window load after the last needed sample
+DECIDE_FIRST   = 4            # latest decision after a trigger on an idle intake
+DECIDE_STEP    = 3            # decisions in a burst, at least this often
+LAG_KEPT       = 2040         # a needed sample this old or younger is never lost
+LAG_LOST       = 2088         # older at a line's first sample is always lost
+REJECTS_MAX    = 255
+
+FLAG_EARLY     = 1
+FLAG_OVERRANGE = 2
+FLAG_COMP_SAT  = 4
+FLAG_FILT_SAT  = 8
+
+
+class Undecided(ValueError):
+    """The stimulus leaves an outcome to timing that the model cannot bound."""
+
+
+def min_interval(length):
+    """Firing interval after a line of this length at which no line drops."""
+    return max(length + 16, MIN_INTERVAL)
+
+
 @dataclass
 class Descriptor:
     index: int
@@ -988,93 +1062,269 @@ class Descriptor:
     lanes_per_sample: int = 0
     lanes: list = field(default_factory=list)
     overrange: int = 0
+    beams: int = 1
+    tap: bool = False
+    flags: int = 0
+    rejects: int = 0                 # BUSY descriptor: triggers in the run
 
     @property
     def samples(self):
         return len(self.lanes) // self.lanes_per_sample if self.lanes_per_sample else 0
 
 
-def run(block, codes, overrange, triggers, build=None):
+@dataclass
+class Firing:
+    """One trigger as the sequencer decides it, with its timing bounds."""
+    timestamp: int
+    index: int
+    entry: LineEntry
+    cause: str                       # walk outcome, none for a line
+    busy: bool = False
+    pairs: tuple = None
+    decide: tuple = (0, 0)
+    leave: tuple = (0, 0)
+    start: tuple = (0, 0)            # start or token beat at the front
+    end: tuple = (0, 0)              # last beat at the front
+    late: np.ndarray = None
+    run: dict = None                 # BUSY run counted in this firing's context
+    early: bool = False
+
+
+def _bounds_of_line(firing, leave, previous_end):
+    """Earliest and latest front time of every sample of a line."""
+    ptr, _, _, active = firing.pairs
+    count = ptr.shape[0]
+    needed = np.where(active, ptr, -1).max(axis=(1, 2))
+    nearest = np.where(active, ptr, 1 << 30).min(axis=(1, 2))
+    # A sample cannot be taken before its data, nor faster than one per cycle.
+    data = firing.timestamp + np.maximum.accumulate(needed - np.arange(count)) + np.arange(count)
+    first_lo = max(leave[0] + SETUP_MIN, previous_end[0] + 1)
+    first_hi = max(leave[1] + SETUP_MAX, previous_end[1] + SWITCH_MAX)
+    time_lo = np.maximum(first_lo + np.arange(count), data + 1)
+    time_hi = np.maximum(first_hi + np.arange(count), data + LOAD_MAX)
+    return time_lo, time_hi, nearest, needed
+
+
+def timing(firings):
+    """Queue, BUSY, overrun and front-time bounds of decided triggers.
+
+    Lines leave the four-entry firing queue for the delay engine's shadow
+    line when the line ahead of them has taken its start beat, set up in
+    SETUP_MIN to SETUP_MAX cycles and follow each other at the front. A trigger
+    that finds the queue full is BUSY. An outcome that the bounds leave open
+    raises Undecided.
+    """
+    queued = []
+    previous_start = (-(1 << 40), -(1 << 40))
+    previous_end = (-(1 << 40), -(1 << 40))
+    decide_hi = -(1 << 40)
+    newest = None
+    for firing in firings:
+        decide_hi = max(firing.timestamp + DECIDE_FIRST, decide_hi + DECIDE_STEP)
+        firing.decide = (firing.timestamp + 1, decide_hi)
+        surely = sum(1 for q in queued if q.leave[0] > firing.decide[1])
+        maybe = sum(1 for q in queued if q.leave[1] > firing.decide[0])
+        if surely >= FIRING_QUEUE:
+            firing.busy = True
+        elif maybe >= FIRING_QUEUE:
+            raise Undecided(f"trigger at {firing.timestamp}: firing queue full or not")
+        if firing.busy:
+            if newest is None or newest.leave[0] <= firing.decide[1] and \
+                    newest.leave[1] > firing.decide[0]:
+                raise Undecided(f"trigger at {firing.timestamp}: BUSY run owner unclear")
+            if newest.run is None:
+                newest.run = dict(count=0, timestamp=firing.timestamp, index=firing.index)
+            newest.run["count"] = min(newest.run["count"] + 1, REJECTS_MAX)
+            continue
+
+        firing.leave = (max(firing.decide[0], previous_start[0]),
+                        max(firing.decide[1], previous_start[1]))
+        if firing.cause != DROP_NONE:
+            firing.start = (max(firing.leave[0], previous_end[0] + 1),
+                            max(firing.leave[1], previous_end[1] + SWITCH_MAX))
+            firing.end = firing.start
+        else:
+            time_lo, time_hi, nearest, needed = _bounds_of_line(firing, firing.leave,
+                                                                previous_end)
+            firing.start = (int(time_lo[0]), int(time_hi[0]))
+            firing.end = (int(time_lo[-1]), int(time_hi[-1]))
+            ptr, _, _, active = firing.pairs
+            lag_lo = time_lo[:, None, None] - firing.timestamp - ptr
+            lag_hi = time_hi[:, None, None] - firing.timestamp - ptr
+            late = np.zeros_like(active)
+            late[0] = lag_lo[0] > LAG_LOST
+            open_pairs = active & ~late & (lag_hi > LAG_KEPT)
+            if not (active & late)[0].any() and open_pairs.any():
+                raise Undecided(f"line at {firing.timestamp}: ring overrun or not, "
+                                f"lag {int(lag_lo[active].min())} to {int(lag_hi[active].max())}")
+            firing.late = late
+        previous_start, previous_end = firing.start, firing.end
+        queued = [q for q in queued if q.leave[1] > firing.decide[0]] + [firing]
+        newest = firing
+    return firings
+
+
+def _early_flags(firings):
+    last = None
+    for firing in firings:
+        if firing.busy or firing.cause != DROP_NONE:
+            continue
+        if last is not None and (firing.timestamp - last[0]) % (1 << 32) < last[1] + 16:
+            firing.early = True
+        last = (firing.timestamp, firing.entry.length)
+
+
+def _adc_causes(firings, gaps):
+    """Lines that an ADC valid gap before sample g falls inside."""
+    causes = {}
+    for number, firing in enumerate(firings):
+        if firing.busy or firing.cause != DROP_NONE:
+            continue
+        for sample, _ in gaps:
+            if not firing.timestamp < sample:
+                continue
+            if sample <= firing.end[0]:
+                causes[number] = DROP_ADC
+            elif sample <= firing.end[1]:
+                raise Undecided(f"gap at {sample}: inside the line at {firing.timestamp} or not")
+    return causes
+
+
+def _place(entry):
+    """Size of the group whose member place an entry stands for, 1 outside."""
+    return entry.comp_members_minus_one + 1 if not entry.tap else 1
+
+
+def _busy_descriptor(run):
+    return Descriptor(run["index"], run["timestamp"], 3, DROP_BUSY, rejects=run["count"])
+
+
+def run(block, codes, overrange, triggers, build=None, gaps=(), info=None):
     """Descriptors that a programmed block writes for an ADC stream.
 
-    Codes and overrange are (64 lanes, samples), ADC sample index on axis 1,
-    every sample valid. Triggers are (sample index, tx_desc) in time order.
-    The stream must reach past the last sample that any line needs, because
-    a sample outside it counts as overwritten in the ring.
+    Codes and overrange are (64 lanes, samples), ADC sample index on axis 1.
+    Triggers are (sample index, tx_desc) in time order and gaps (sample index,
+    cycles) are ADC valid gaps before that sample. The stream must reach past
+    the last sample that any line needs, because a sample outside it counts as
+    overwritten in the ring.
+
+    A compounding group gives one descriptor at its last member place, with
+    the member count. Any member place taken by a drop, a token or a BUSY
+    reject makes it a COMPOUND drop. A BUSY run follows the descriptor that
+    covers the line or token it was counted in, so a run counted in a member
+    follows its group's descriptor.
     """
     build = build or Build()
     regs = block.registers
     values, flags, _ = condition(codes, overrange, regs.hp_shift, regs.hp_bypass,
                                  regs.dead_channels, regs.lane_map)
     tables = block.tables()
+
+    firings = []
+    for timestamp, index, cause in walk(block, triggers, build):
+        firing = Firing(timestamp, index, block.entry(index), cause)
+        if cause == DROP_NONE:
+            firing.pairs = needed_pairs(firing.entry, tables, build.has_wave_tx,
+                                        build.accept_cutoff)
+        firings.append(firing)
+    timing(firings)
+    _early_flags(firings)
+    adc = _adc_causes(firings, gaps)
+    if info is not None:
+        info["early"] = any(f.early for f in firings)
+        info["busy"] = sum(f.busy for f in firings)
+
     descriptors = []
     group = None
 
-    def close_group(cause):
-        descriptors.append(Descriptor(group["index"], group["timestamp"], 3, cause,
-                                      members=group["member"] + 1))
+    def close_group(complete=False, iq=None, last=None, saturated=False):
+        nonlocal group
+        if complete:
+            entry = last.entry
+            beams = entry.beams_minus_one + 1
+            descriptors.append(Descriptor(
+                group["index"], group["timestamp"], 2, DROP_NONE, members=group["member"] + 1,
+                lanes_per_sample=beams, lanes=beam_lanes(iq, beams), beams=beams,
+                overrange=group["overrange"],
+                flags=group["flags"] | (FLAG_COMP_SAT if saturated else 0)
+                | (FLAG_OVERRANGE if group["overrange"] else 0)))
+        else:
+            descriptors.append(Descriptor(group["index"], group["timestamp"], 3, DROP_COMPOUND,
+                                          members=group["member"] + 1, beams=group["beams"]))
+        descriptors.extend(_busy_descriptor(r) for r in group["runs"])
+        group = None
 
-    for timestamp, index, cause in walk(block, triggers, build):
-        entry = block.entry(index)
-        if cause != DROP_NONE:
-            if group is not None:
-                # A token takes the expected member's place and drops the group.
-                group.update(member=group["member"] + 1, index=index, timestamp=timestamp,
-                             dropped=True)
-                if group["member"] == group["size"] - 1:
-                    close_group(DROP_COMPOUND)
-                    group = None
-                continue
-            descriptors.append(Descriptor(index, timestamp, 3, cause))
-            continue
+    for number, firing in enumerate(firings):
+        entry = firing.entry
+        result = None
+        if not firing.busy and firing.cause == DROP_NONE:
+            result = line(values, flags, firing.timestamp, entry, tables, build.has_wave_tx,
+                          build.accept_cutoff, firing.late, firing.pairs)
+            if number in adc and result.cause == DROP_NONE:
+                result.cause = DROP_ADC
+        size = _place(entry)
+        continues = (group is not None and size > 1 and size == group["size"]
+                     and entry.length == group["length"]
+                     and entry.decimation == group["decimation"]
+                     and entry.comp_member == group["member"] + 1)
+        if group is not None and not continues:
+            close_group()
 
-        result = line(values, flags, timestamp, entry, tables, build.has_wave_tx,
-                      build.accept_cutoff)
-        size = entry.comp_members_minus_one + 1
-        member_line = not entry.tap and size > 1
-        expected = (group is not None and member_line and size == group["size"]
-                    and entry.length == group["length"]
-                    and entry.decimation == group["decimation"]
-                    and entry.comp_member == group["member"] + 1)
-        if group is not None and not expected:
-            close_group(DROP_COMPOUND)
-            group = None
-
-        if member_line:
+        if size > 1:
             if group is None:
                 group = dict(size=size, length=entry.length, decimation=entry.decimation,
                              member=entry.comp_member, dropped=entry.comp_member != 0,
-                             iq=[], weights=[])
-            group.update(member=entry.comp_member, index=index, timestamp=timestamp)
-            group["dropped"] |= result.cause != DROP_NONE
-            group["iq"].append(result.iq)
-            group["weights"].append(entry.comp_weight)
-            if group["member"] < size - 1:
-                continue
-            if group["dropped"]:
-                own = result.cause if result.cause != DROP_NONE else DROP_COMPOUND
-                close_group(own)
-            else:
-                iq, _ = compound(group["iq"], group["weights"])
-                beams = entry.beams_minus_one + 1
-                descriptors.append(Descriptor(index, timestamp, 2, DROP_NONE, members=size,
-                                              lanes_per_sample=beams,
-                                              lanes=beam_lanes(iq, beams),
-                                              overrange=result.overrange))
-            group = None
+                             index=firing.index, timestamp=firing.timestamp, runs=[], iq=[],
+                             weights=[], overrange=0, flags=0, saturated=False,
+                             beams=entry.beams_minus_one + 1)
+            group["member"] = entry.comp_member
+            group["dropped"] |= result is None or result.cause != DROP_NONE
+            if not firing.busy:
+                group.update(index=firing.index, timestamp=firing.timestamp,
+                             beams=entry.beams_minus_one + 1)
+            if firing.run is not None:
+                group["runs"].append(firing.run)
+            if result is not None and result.cause == DROP_NONE:
+                group["iq"].append(result.iq)
+                group["weights"].append(entry.comp_weight)
+                group["overrange"] = min(group["overrange"] + result.overrange, OVERRANGE_MAX)
+                group["flags"] |= (FLAG_EARLY if firing.early else 0) | \
+                    (FLAG_FILT_SAT if result.saturated else 0)
+            if group["member"] == size - 1:
+                if group["dropped"]:
+                    close_group()
+                else:
+                    iq, saturated = compound(group["iq"], group["weights"])
+                    close_group(True, iq, firing, saturated)
             continue
 
-        if result.cause != DROP_NONE:
-            descriptors.append(Descriptor(index, timestamp, 3, result.cause))
-        elif entry.tap:
-            descriptors.append(Descriptor(index, timestamp, 2, DROP_NONE, lanes_per_sample=2,
-                                          lanes=tap_lanes(result.tap),
-                                          overrange=result.overrange))
+        if firing.busy:
+            continue
+        beams = entry.beams_minus_one + 1
+        if result is None:
+            descriptors.append(Descriptor(firing.index, firing.timestamp, 3, firing.cause))
+        elif result.cause != DROP_NONE:
+            descriptors.append(Descriptor(firing.index, firing.timestamp, 3, result.cause,
+                                          beams=beams, tap=entry.tap))
         else:
-            beams = entry.beams_minus_one + 1
-            descriptors.append(Descriptor(index, timestamp, 2, DROP_NONE, lanes_per_sample=beams,
-                                          lanes=beam_lanes(result.iq, beams),
-                                          overrange=result.overrange))
+            line_flags = (FLAG_EARLY if firing.early else 0) | \
+                (FLAG_OVERRANGE if result.overrange else 0) | \
+                (FLAG_FILT_SAT if result.saturated else 0)
+            if entry.tap:
+                descriptors.append(Descriptor(firing.index, firing.timestamp, 2, DROP_NONE,
+                                              lanes_per_sample=2, lanes=tap_lanes(result.tap),
+                                              overrange=result.overrange, beams=beams, tap=True,
+                                              flags=line_flags))
+            else:
+                descriptors.append(Descriptor(firing.index, firing.timestamp, 2, DROP_NONE,
+                                              lanes_per_sample=beams,
+                                              lanes=beam_lanes(result.iq, beams),
+                                              overrange=result.overrange, beams=beams,
+                                              flags=line_flags))
+        if firing.run is not None:
+            descriptors.append(_busy_descriptor(firing.run))
+    if group is not None:
+        raise Undecided("the stimulus ends inside a compounding group")
 
     # Slot end
     stride = block.registers.slot_stride
@@ -1082,6 +1332,51 @@ def run(block, codes, overrange, triggers, build=None):
         if d.state == 2 and 4 * len(d.lanes) > stride:
             d.state, d.cause, d.lanes = 3, DROP_OVERFLOW, []
     return descriptors
+
+
+EVENT_BITS     = {DROP_NONE: 0, DROP_SEQUENCE: 1, DROP_BUSY: 2, DROP_CONFIG: 3, DROP_OVERRUN: 4,
+                  DROP_WINDOW: 5, DROP_DELAY: 6, DROP_ADC: 7, DROP_OVERFLOW: 8, DROP_AXI: 9,
+                  DROP_COMPOUND: 10}
+EVENT_EARLY    = 12
+EVENT_LOST     = 13
+
+
+def expected_events(descriptors, early):
+    """EVENTS bits that the descriptors and early triggers set, and the bits fixed."""
+    events = 0
+    for d in descriptors:
+        events |= 1 << EVENT_BITS[d.cause]
+    if early:
+        events |= 1 << EVENT_EARLY
+    fixed = (1 << 14) - 1
+    return events, fixed
+
+
+def write_descriptors(descriptors, path, first_trigger=0):
+    """Expected descriptor fields, one row per descriptor.
+
+    Row: D n state cause index timestamp samples count members beams mode
+    flags checks. The timestamp counts from the first trigger. count is the
+    overrange count, or the run length of a BUSY descriptor. checks is a
+    mask of the fields the model fixes: 1 samples, 2 count, 4 members, 8 beams
+    and mode, 16 flags. Index, timestamp, state and cause are always fixed.
+    """
+    with open(path, "w") as handle:
+        for n, d in enumerate(descriptors):
+            complete = d.state == 2
+            busy = d.cause == DROP_BUSY
+            token = d.state == 3 and d.cause in (DROP_SEQUENCE, DROP_CONFIG)
+            count = d.rejects if busy else d.overrange
+            checks = (1 | 2 | 4 | 8 | 16) if complete else 0
+            if busy or token:
+                checks = 1 | 2 | 4 | 8
+            elif d.cause == DROP_COMPOUND:
+                checks = 4
+            samples = d.samples if complete else 0
+            beams = 1 if busy or token else d.beams
+            handle.write(f"D {n} {d.state} {CAUSE_CODES[d.cause]} {d.index} "
+                         f"{d.timestamp - first_trigger} {samples} {count} {d.members} {beams} "
+                         f"{int(d.tap)} {d.flags} {checks}\n")
 
 
 def write_expected(descriptors, path):

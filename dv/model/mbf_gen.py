@@ -178,6 +178,15 @@ def main(argv=None):
                         help="leave out the acceptance-angle cutoff of accept_cos")
     args = parser.parse_args(argv)
 
+    with open(args.scene) as handle:
+        if "release" in json.load(handle):
+            import mbf_release
+            shots, descriptors = mbf_release.generate(args.scene, args.out)
+            complete = sum(d.state == 2 for d in descriptors)
+            print(f"GEN {os.path.basename(args.scene)} triggers={len(shots)} "
+                  f"descriptors={len(descriptors)} complete={complete} out={args.out}")
+            return 0
+
     build = bm.Build(False, False, False) if args.minimal else bm.Build()
     build.accept_cutoff = not args.no_accept
     scene, descriptors, manifest = generate(args.scene, args.out, args.groups, args.hp_shift,

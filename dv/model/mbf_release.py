@@ -1,0 +1,410 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mbf_release.py : firing plans for drops, groups, bursts and reads
+# ============================================================================
+
+import json
+import math
+import os
+from dataclasses import dataclass, field, replace
+
+import numpy as np
+
+import mbf_bitmodel as bm
+import mbf_gen
+import mbf_scene
+
+# ----------------------------------------------------------------------------
+# Settings
+# ----------------------------------------------------------------------------
+
+GAP_FILE       = "gaps.txt"
+READ_FILE      = "reads.txt"
+DESCRIPTOR_FILE = "descriptors.txt"
+SLACK          = 256          # samples after the last needed one before a relaxed trigger
+GAP_OFFSET     = 8            # ADC gap this many samples after its line's trigger
+GAP_CYCLES     = 5
+LATE_OFFSET    = 64           # a late member follows its long predecessor this soon
+LONG_LENGTH    = 2400         # a line this long makes the line after it overrun
+BURST_FILL     = 5            # the shadow line and four queue entries
+SHORT_LENGTHS  = (1, 16, 64, 125)
+BAD_DESC       = 0xEE         # a descriptor that no entry expects
+TEMPLATES      = ("focused", "plane40", "plane0", "diverging")
+CAUSES         = ("config", "sequence", "busy", "adc", "overrun", "window", "delay")
+
+
+@dataclass
+class Shot:
+    """One trigger of a plan: its entry, descriptor, spacing and echo."""
+    entry: bm.LineEntry
+    template: int
+    gap: float = None                # samples after the previous trigger, None for relaxed
+    desc: int = None                 # trigger descriptor, the entry's own when None
+    adc_gap: bool = False
+
+
+# ----------------------------------------------------------------------------
+# Templates
+# ----------------------------------------------------------------------------
+
+def step_for(angle):
+    """Depth step that advances a line tilted by angle one sample per output."""
+    return int(math.floor((1 << 14) / (1.0 + math.cos(angle))))
+
+
+def templates(scene):
+    """Line entries of the scene's transmits, with their own depth steps."""
+    result = []
+    for firing, spec in zip(scene.firings, scene.source["transmits"]):
+        entry = mbf_scene.bit_entry(scene, firing)
+        entry.comp_members_minus_one = entry.comp_member = entry.comp_weight = 0
+        if "depth_step" in spec:
+            entry.depth_step = int(spec["depth_step"])
+        elif spec["model"] == "plane":
+            entry.depth_step = step_for(np.radians(spec.get("angle_deg", 0.0)))
+        result.append(entry)
+    return result
+
+
+def member(entry, size, place):
+    entry = replace(entry)
+    entry.comp_members_minus_one = size - 1
+    entry.comp_member = place
+    entry.comp_weight = int(round(128 / size))
+    return entry
+
+
+def wide(entry, scene, separation=12e-3, f_number=0.5):
+    """Two beams far apart with a wide aperture, so a weighted pair leaves its window."""
+    entry = replace(entry, beams=[replace(b) for b in entry.beams])
+    entry.beams_minus_one = 1
+    entry.f_number = int(round(f_number * 16))
+    for b, beam in enumerate(entry.beams):
+        offset = (-0.5 if b == 0 else 0.5) * separation
+        beam.ox = int(round(offset / 1e-6 * 64))
+    return entry
+
+
+# ----------------------------------------------------------------------------
+# Plans
+# ----------------------------------------------------------------------------
+
+def _busy_lead(shots, filler, queued_members):
+    """A long line, then fillers in a burst so that the next trigger is BUSY.
+
+    The burst holds BURST_FILL triggers: fillers first, then the members
+    already given. It starts once the long line runs.
+    """
+    shots.append(Shot(replace(filler, length=1200), 0))
+    fill = BURST_FILL - len(queued_members)
+    burst = [Shot(replace(filler), 0) for _ in range(fill)] + queued_members
+    burst[0].gap = 700
+    for shot in burst[1:]:
+        shot.gap = 2
+    return burst
+
+
+def member_drops(scene, cause, sizes=(2, 3, 16)):
+    base = templates(scene)
+    group_template = 1 if cause == "delay" else 0
+    shots = []
+    for size in sizes:
+        for place in sorted({0, size // 2, size - 1}):
+            entry = base[group_template]
+            if cause == "overrun":
+                entry = replace(entry, length=LONG_LENGTH if place else entry.length)
+            group = [Shot(member(entry, size, m), group_template) for m in range(size)]
+            target = group[place]
+            if cause == "config":
+                target.entry.valid = False
+            elif cause == "sequence":
+                target.desc = BAD_DESC
+            elif cause == "adc":
+                target.adc_gap = True
+            elif cause == "window":
+                target.entry = member(wide(base[0], scene), size, place)
+                target.template = 0
+            elif cause == "delay":
+                target.entry = member(replace(base[2], depth_step=entry.depth_step), size, place)
+                target.template = 2
+            elif cause == "overrun":
+                if place == 0:
+                    shots.append(Shot(replace(base[0], length=LONG_LENGTH), 0))
+                target.gap = LATE_OFFSET
+                if place + 1 < size:
+                    group[place + 1].gap = None
+            if cause == "busy":
+                # Earlier members fill the queue behind a running line, the
+                # member in place is rejected and the rest follow relaxed.
+                if place >= BURST_FILL + 1:
+                    for shot in group[:place - BURST_FILL - 1]:
+                        shots.append(shot)
+                    runner = group[place - BURST_FILL - 1]
+                    runner.entry = replace(runner.entry)
+                    shots.append(runner)
+                    burst = group[place - BURST_FILL:place]
+                    burst[0].gap = 460
+                    for shot in burst[1:]:
+                        shot.gap = 2
+                    shots += burst
+                else:
+                    shots += _busy_lead(shots, base[0], group[:place])
+                target.gap = 2
+                shots.append(target)
+                shots += group[place + 1:]
+                continue
+            shots += group
+        shots.append(Shot(replace(base[0]), 0))
+    return shots
+
+
+def busy_group(scene, size=4, storm=2):
+    base = templates(scene)
+    shots = []
+    for start in range(size):
+        group = [Shot(member(base[0], size, m), 0) for m in range(size)]
+        shots += _busy_lead(shots, base[0], group[:start])
+        rest = group[start:] + [Shot(replace(base[0]), 0)]
+        for shot in rest[:storm]:
+            shot.gap = 2
+        shots += rest
+    shots.append(Shot(replace(base[0]), 0))
+    return shots
+
+
+def bursts(scene):
+    base = templates(scene)
+    short = replace(base[0], length=64)
+    shots = []
+    for spacing in (1, 2):
+        # Mid-line: the queue is empty when the burst starts
+        shots.append(Shot(replace(base[0], length=1200), 0))
+        burst = [Shot(replace(short), 0) for _ in range(8)]
+        burst[0].gap = 700
+        for shot in burst[1:]:
+            shot.gap = spacing
+        shots += burst
+        # Queue full: five triggers fill it, then a burst meets it full
+        shots.append(Shot(replace(base[0], length=1200), 0))
+        fill = [Shot(replace(short), 0) for _ in range(BURST_FILL)]
+        fill[0].gap = 600
+        for shot in fill[1:]:
+            shot.gap = 20
+        burst = [Shot(replace(short), 0) for _ in range(6)]
+        burst[0].gap = 100
+        for shot in burst[1:]:
+            shot.gap = spacing
+        shots += fill + burst
+    shots.append(Shot(replace(base[0]), 0))
+    return shots
+
+
+def delay_steps(scene):
+    base = templates(scene)
+    plane, diverging = base[1], base[3]
+    shots = [Shot(replace(plane), 1),
+             Shot(replace(plane, depth_step=0x2000), 1),
+             Shot(replace(plane, depth_step=plane.depth_step + 0x0800), 1),
+             Shot(replace(diverging), 3),
+             Shot(replace(diverging, depth_step=diverging.depth_step + 0x0800), 3),
+             Shot(replace(base[0]), 0)]
+    return shots
+
+
+def last_token(scene):
+    base = templates(scene)
+    shots = []
+    for size in (2, 3):
+        for cause in ("sequence", "config", None):
+            group = [Shot(member(base[0], size, m), 0) for m in range(size)]
+            if cause == "sequence":
+                group[-1].desc = BAD_DESC
+            elif cause == "config":
+                group[-1].entry.valid = False
+            shots += group
+    shots.append(Shot(replace(base[0]), 0))
+    return shots
+
+
+def short_lines(scene, rounds=4):
+    base = templates(scene)
+    shots = [Shot(replace(base[0], length=length), 0)
+             for _ in range(rounds) for length in SHORT_LENGTHS]
+    for previous, shot in zip(shots, shots[1:]):
+        shot.gap = bm.min_interval(previous.entry.length)
+    return shots
+
+
+def interval_scan(scene, lines=40):
+    base = templates(scene)
+    shots = [Shot(replace(base[0]), 0) for _ in range(lines)]
+    for previous, shot in zip(shots, shots[1:]):
+        shot.gap = bm.min_interval(previous.entry.length)
+    return shots
+
+
+PLANS = dict(member_drops=member_drops, busy_group=busy_group, bursts=bursts,
+             delay_steps=delay_steps, last_token=last_token, short_lines=short_lines,
+             interval_scan=interval_scan)
+
+
+# ----------------------------------------------------------------------------
+# Table reads
+# ----------------------------------------------------------------------------
+
+def table_addresses(entries):
+    """Every mapped table word of both banks that a read should return."""
+    addresses = []
+    for bank in (0, 1):
+        for index in range(entries):
+            base = bm.line_base(bank) + 128 * index
+            addresses += range(base, base + 128, 4)
+        geometry = bm.geom_base(bank)
+        addresses.append(geometry)
+        addresses += range(geometry + 0x10, geometry + 0x10 + 16 * bm.MAX_ELEMENTS, 4)
+        addresses += range(bm.apod_base(bank), bm.apod_base(bank) + 4 * bm.APOD_ENTRIES, 4)
+        filt = bm.filt_base(bank)
+        addresses += range(filt, filt + 4 * bm.FIR_TAPS, 4)
+        addresses += range(filt + 0x80, filt + 0x80 + 4 * bm.GAIN_ENTRIES, 4)
+        addresses.append(filt + 0x180)
+        for p in range(bm.NCO_PROFILES):
+            for s in range(bm.NCO_SEGMENTS):
+                segment = filt + 0x200 + 0x80 * p + 0x10 * s
+                addresses += [segment, segment + 4, segment + 8]
+    return addresses
+
+
+def shadow_tables(tables):
+    """A second table set, different in every field, for the other bank."""
+    return bm.Tables(geometry=tables.geometry[::-1].copy(), dead=~tables.dead,
+                     sigma=tables.sigma ^ 0x5A5A5, window=4095 - np.asarray(tables.window),
+                     fir=-np.asarray(tables.fir)[::-1], gain=np.arange(bm.GAIN_ENTRIES) * 997,
+                     nco=[[(7 * s + p, 0x123456 + s, -(s + 1) * 4099) for s in range(8)]
+                          for p in range(4)],
+                     gain_shift=13,
+                     normals=-np.asarray(tables.normals)[::-1])
+
+
+# ----------------------------------------------------------------------------
+# Case
+# ----------------------------------------------------------------------------
+
+def load_case(path):
+    """Scene of a release case, merged over the base scene it names."""
+    with open(path) as handle:
+        case = json.load(handle)
+    source = {}
+    if "base" in case:
+        with open(os.path.join(os.path.dirname(path), case["base"])) as handle:
+            source = json.load(handle)
+    source.update({k: v for k, v in case.items() if k != "base"})
+    return mbf_scene.expand(source), source["release"]
+
+
+def schedule(shots, tables):
+    """Trigger samples: a relaxed gap clears the previous line's needs."""
+    times = [0]
+    for previous, shot in zip(shots, shots[1:]):
+        if shot.gap is not None:
+            times.append(times[-1] + int(shot.gap))
+            continue
+        ptr, _ = bm.delay_engine(previous.entry, tables)
+        clear = int(ptr.max()) + bm.WINDOW_DEPTH + SLACK
+        times.append(times[-1] + max(clear, bm.min_interval(previous.entry.length))
+                     + backlog(shots, shots.index(previous)))
+    return times
+
+
+def backlog(shots, last):
+    """Work still queued behind a burst or a late line that ends at shot last."""
+    total = 0
+    position = last
+    while position > 0 and shots[position].gap is not None:
+        total += shots[position - 1].entry.length + bm.SETUP_MAX
+        position -= 1
+    return total
+
+
+def zero_run(scene, shots, tables=None):
+    """Descriptors of a plan on silent ADC data, for rule checks."""
+    tables = tables or mbf_scene.bit_tables(scene)
+    entries = [replace(shot.entry, tx_desc=index) for index, shot in enumerate(shots)]
+    block = bm.program(mbf_gen.writes_for(entries, tables))
+    times = schedule(shots, tables)
+    total = times[-1] + 4096
+    triggers = [(t, e.tx_desc if shot.desc is None else shot.desc)
+                for t, e, shot in zip(times, entries, shots)]
+    gaps = [(t + GAP_OFFSET, GAP_CYCLES) for t, shot in zip(times, shots) if shot.adc_gap]
+    codes = np.zeros((bm.CHANNELS, total), dtype=np.int64)
+    return bm.run(block, codes, np.zeros_like(codes, dtype=bool), triggers, gaps=gaps), times
+
+
+def generate(path, out):
+    """Program, triggers, gaps, reads and expected lines of a release case."""
+    scene, release = load_case(path)
+    plan = dict(release)
+    shots = PLANS[plan.pop("plan")](scene, **plan)
+    if len(shots) > bm.LINE_ENTRIES:
+        raise ValueError("more triggers than line-table entries")
+
+    tables = mbf_scene.bit_tables(scene)
+    entries = []
+    for index, shot in enumerate(shots):
+        shot.entry = replace(shot.entry, tx_desc=index)
+        entries.append(shot.entry)
+    reads = release.get("plan") == "interval_scan"
+    writes = mbf_gen.writes_for(entries, tables)
+    if reads:
+        other = shadow_tables(tables)
+        extra = bm.table_writes(other, 0)
+        for index, entry in enumerate(entries):
+            extra += bm.line_writes(replace(entry, length=entry.length ^ 0x55), 0, index)
+        writes = writes[:-1] + extra + writes[-1:]
+    block = bm.program(writes)
+    if block.refused:
+        raise RuntimeError(f"the block refuses {len(block.refused)} writes of the program")
+
+    echo_list = mbf_scene.echoes(scene)
+    times = schedule(shots, tables)
+    last_ptr, _ = bm.delay_engine(entries[-1], tables)
+    tail = max(scene.record, int(last_ptr.max()) + bm.WINDOW_DEPTH + SLACK)
+    total = times[-1] + tail
+    codes = np.zeros((bm.CHANNELS, total), dtype=np.int64)
+    flags = np.zeros((bm.CHANNELS, total), dtype=bool)
+    channel_data = [echo.channels(f.aperture_start) for f, echo in zip(scene.firings, echo_list)]
+    for number, shot in enumerate(shots):
+        data, over = channel_data[shot.template]
+        end = times[number + 1] if number + 1 < len(times) else total
+        count = min(data.shape[1], end - times[number])
+        codes[:, times[number]:times[number] + count] = data[:, :count]
+        flags[:, times[number]:times[number] + count] = over[:, :count]
+
+    triggers = [(t, shot.entry.tx_desc if shot.desc is None else shot.desc)
+                for t, shot in zip(times, shots)]
+    gaps = [(t + GAP_OFFSET, GAP_CYCLES) for t, shot in zip(times, shots) if shot.adc_gap]
+    info = {}
+    descriptors = bm.run(block, codes, flags, triggers, gaps=gaps, info=info)
+    events, fixed = bm.expected_events(descriptors, info["early"])
+
+    os.makedirs(out, exist_ok=True)
+    with open(os.path.join(out, mbf_gen.PROGRAM_FILE), "w") as handle:
+        for address, data in writes:
+            handle.write(f"W {address:05x} {data:08x}\n")
+    for template, (data, over) in enumerate(channel_data):
+        mbf_gen.write_echo(os.path.join(out, f"echo_{template:03d}.hex"), data, over)
+    with open(os.path.join(out, mbf_gen.TRIGGER_FILE), "w") as handle:
+        for (time, descriptor), shot in zip(triggers, shots):
+            handle.write(f"T {time} {descriptor} echo_{shot.template:03d}.hex\n")
+    with open(os.path.join(out, GAP_FILE), "w") as handle:
+        for sample, cycles in gaps:
+            handle.write(f"G {sample} {cycles}\n")
+    with open(os.path.join(out, READ_FILE), "w") as handle:
+        if reads:
+            handle.write(f"S {times[2]}\n")
+            for address in table_addresses(len(entries)):
+                handle.write(f"R {address:05x} {bm.read_back(block, address):08x}\n")
+    bm.write_expected(descriptors, os.path.join(out, mbf_gen.EXPECT_FILE))
+    bm.write_descriptors(descriptors, os.path.join(out, DESCRIPTOR_FILE))
+    with open(os.path.join(out, DESCRIPTOR_FILE), "a") as handle:
+        handle.write(f"E {events:08x} {fixed:08x}\n")
+    return shots, descriptors

@@ -1,0 +1,170 @@
+# ============================================================================
+# test_release.py : rules of groups, BUSY runs, delays and intervals
+# ============================================================================
+
+import os
+from dataclasses import replace
+
+import numpy as np
+import pytest
+
+import mbf_bitmodel as bm
+import mbf_release as rel
+
+CASES = os.path.join(os.path.dirname(__file__), "..", "tests", "cases")
+COMPOUND = bm.DROP_COMPOUND
+
+
+@pytest.fixture(scope="module")
+def scene():
+    return rel.load_case(os.path.join(CASES, "release_last_token.json"))[0]
+
+
+def group_shots(scene, size, place=None, cause=None):
+    base = rel.templates(scene)[0]
+    shots = [rel.Shot(rel.member(base, size, m), 0) for m in range(size)]
+    if cause == "sequence":
+        shots[place].desc = rel.BAD_DESC
+    elif cause == "config":
+        shots[place].entry.valid = False
+    elif cause == "adc":
+        shots[place].adc_gap = True
+    return [rel.Shot(replace(base), 0)] + shots + [rel.Shot(replace(base), 0)]
+
+
+def outcomes(descriptors):
+    return [(d.index, d.state, d.cause, d.members) for d in descriptors]
+
+
+# ----------------------------------------------------------------------------
+# Compounding groups
+# ----------------------------------------------------------------------------
+
+def test_complete_group_gives_one_descriptor(scene):
+    descriptors, _ = rel.zero_run(scene, group_shots(scene, 3))
+    assert outcomes(descriptors) == [(0, 2, "none", 1), (3, 2, "none", 3), (4, 2, "none", 1)]
+
+
+@pytest.mark.parametrize("size", [2, 3, 16])
+@pytest.mark.parametrize("cause", ["sequence", "config", "adc"])
+def test_member_drop_gives_one_compound_drop(scene, size, cause):
+    # First, middle and last member place alike: one COMPOUND descriptor at
+    # the last member's index, holding the member count.
+    for place in sorted({0, size // 2, size - 1}):
+        descriptors, _ = rel.zero_run(scene, group_shots(scene, size, place, cause))
+        assert outcomes(descriptors) == [(0, 2, "none", 1), (size, 3, COMPOUND, size),
+                                         (size + 1, 2, "none", 1)], (cause, place)
+
+
+def test_token_in_last_place_is_compound(scene):
+    for cause in ("sequence", "config"):
+        descriptors, _ = rel.zero_run(scene, group_shots(scene, 2, 1, cause))
+        assert descriptors[1].cause == COMPOUND and descriptors[1].members == 2
+
+
+# ----------------------------------------------------------------------------
+# BUSY runs and bursts
+# ----------------------------------------------------------------------------
+
+def test_busy_member_advances_walk_and_drops_group(scene):
+    shots = rel.busy_group(scene, size=4, storm=2)
+    descriptors, _ = rel.zero_run(scene, shots)
+    groups = [d for d in descriptors if d.members == 4]
+    assert len(groups) == 4 and all(d.cause == COMPOUND for d in groups)
+    busy = [d for d in descriptors if d.cause == bm.DROP_BUSY]
+    assert [d.rejects for d in busy] == [2, 2, 2, 2]
+
+
+def test_busy_run_of_a_member_follows_the_group(scene):
+    # Run started on member 2: members 0 and 1 are queued, the run is counted
+    # in member 1, so its descriptor comes right after the group's.
+    shots = rel.busy_group(scene, size=4, storm=2)
+    descriptors, _ = rel.zero_run(scene, shots)
+    causes = [d.cause for d in descriptors]
+    for n, d in enumerate(descriptors):
+        if d.cause == bm.DROP_BUSY and descriptors[n - 1].members == 4:
+            assert descriptors[n - 1].cause == COMPOUND
+    assert causes.count(bm.DROP_BUSY) == 4
+
+
+def test_every_trigger_is_queued_or_counted(scene):
+    shots = rel.bursts(scene)
+    descriptors, _ = rel.zero_run(scene, shots)
+    queued = sum(1 for d in descriptors if d.cause != bm.DROP_BUSY)
+    counted = sum(d.rejects for d in descriptors if d.cause == bm.DROP_BUSY)
+    assert queued + counted == len(shots)
+    assert [d.rejects for d in descriptors if d.cause == bm.DROP_BUSY] == [3, 6, 3, 6]
+
+
+def test_burst_busy_descriptor_follows_newest_queued_line(scene):
+    shots = rel.bursts(scene)
+    descriptors, _ = rel.zero_run(scene, shots)
+    for n, d in enumerate(descriptors):
+        if d.cause == bm.DROP_BUSY:
+            assert descriptors[n - 1].state == 2 and descriptors[n - 1].index == d.index - 1
+
+
+# ----------------------------------------------------------------------------
+# Delay range and depth step
+# ----------------------------------------------------------------------------
+
+def test_delay_outside_range_above_is_dropped(scene):
+    descriptors, _ = rel.zero_run(scene, rel.delay_steps(scene))
+    got = [d.cause for d in descriptors]
+    # Plane wave at 40 degrees: its own step, 1/2 and a step too large;
+    # diverging: its own step and a step too large.
+    assert got == ["none", "none", bm.DROP_DELAY, "none", bm.DROP_DELAY, "none"]
+
+
+def test_too_large_step_lags_pointer_above_range(scene):
+    tables = rel.mbf_scene.bit_tables(scene)
+    plane = rel.templates(scene)[1]
+    _, frac, _, active = bm.needed_pairs(replace(plane, depth_step=plane.depth_step + 0x800),
+                                         tables)
+    assert (active & (frac > bm.FRAC_MAX)).any()
+    assert not (active & (frac < bm.FRAC_MIN)).any()
+    _, frac, _, active = bm.needed_pairs(plane, tables)
+    assert not (active & ((frac > bm.FRAC_MAX) | (frac < bm.FRAC_MIN))).any()
+
+
+# ----------------------------------------------------------------------------
+# Firing interval
+# ----------------------------------------------------------------------------
+
+@pytest.mark.parametrize("length,interval", [(1, 144), (16, 144), (64, 144), (125, 144),
+                                             (128, 144), (129, 145), (256, 272)])
+def test_min_interval(length, interval):
+    assert bm.min_interval(length) == interval
+
+
+def test_short_lines_at_min_interval_complete(scene):
+    descriptors, times = rel.zero_run(scene, rel.short_lines(scene))
+    assert all(d.state == 2 for d in descriptors) and len(descriptors) == 16
+    assert set(np.diff(times)) == {144}
+    assert not any(d.flags & bm.FLAG_EARLY for d in descriptors)
+
+
+def test_backlog_beyond_ring_is_overrun(scene):
+    descriptors, _ = rel.zero_run(scene, rel.member_drops(scene, "overrun", sizes=(2,)))
+    groups = [d for d in descriptors if d.members == 2]
+    assert [d.cause for d in groups] == [COMPOUND, COMPOUND]
+
+
+# ----------------------------------------------------------------------------
+# Table reads
+# ----------------------------------------------------------------------------
+
+def test_read_back_formats():
+    block = bm.Block()
+    block.active = [1, 1, 1, 1]
+    writes = {bm.geom_base(0) + 0x10: 0x800000, bm.geom_base(0) + 0x1C: 1,
+              bm.filt_base(0): 0x20000, bm.filt_base(0) + 0x208: 0x800000,
+              bm.apod_base(0): 0xFFF, bm.line_base(0) + 4: 0xDEADBEEF}
+    for address, data in writes.items():
+        block.write(address, data)
+    assert bm.read_back(block, bm.geom_base(0) + 0x10) == 0xFF800000
+    assert bm.read_back(block, bm.geom_base(0) + 0x1C) == 1
+    assert bm.read_back(block, bm.filt_base(0)) == 0xFFFE0000
+    assert bm.read_back(block, bm.filt_base(0) + 0x208) == 0xFF800000
+    assert bm.read_back(block, bm.apod_base(0)) == 0xFFF
+    assert bm.read_back(block, bm.line_base(0) + 4) == 0xDEADBEEF
