@@ -54,7 +54,11 @@ test-python:
 # ----------------------------------------------------------------------------
 SCENES = linear_7m5_points convex_2m5_c1400_45deg phased_2m5_45deg_near \
          linear_7m5_plane_compound phased_2m5_diverging linear_7m5_overrange \
-         phased_3m5_accept
+         phased_3m5_accept \
+         release_drops_config release_drops_sequence release_drops_busy release_drops_adc \
+         release_drops_overrun release_drops_window release_drops_delay release_busy_group \
+         release_bursts release_delay_steps release_last_token release_interval_scan \
+         release_short_lines
 SCENE_DIR = build/scenes
 
 scenes: $(SCENES:%=$(SCENE_DIR)/%/expect.txt) $(SCENE_DIR)/min_linear_7m5_points/expect.txt
