@@ -49,6 +49,8 @@ module mbf_adc_model
   int     gap_percent = 0;
   longint gap_index = -1;
   int     gap_cycles = 0;
+  longint gap_queue_index[$];
+  int     gap_queue_cycles[$];
   bit     running = 1'b1;
 
   // --------------------------------------------------------------------------
@@ -82,6 +84,12 @@ module mbf_adc_model
     echo.file_name = file_name;
     echo.length = 0;
     echoes.push_back(echo);
+  endfunction
+
+  // Valid gaps in index order, each before the sample it names
+  function automatic void add_gap(longint index, int cycles);
+    gap_queue_index.push_back(index);
+    gap_queue_cycles.push_back(cycles);
   endfunction
 
   // Point echo from lane positions and a scatterer, all in metres
@@ -217,6 +225,10 @@ module mbf_adc_model
   always @(posedge i_clk) begin
     bit present;
     present = running;
+    if (gap_index < 0 && gap_left == 0 && gap_queue_index.size() > 0) begin
+      gap_index  = gap_queue_index.pop_front();
+      gap_cycles = gap_queue_cycles.pop_front();
+    end
     if (present && gap_index >= 0 && next_index == gap_index) begin
       gap_left  = gap_cycles;
       gap_index = -1;

@@ -1,0 +1,284 @@
+// ============================================================================
+// mbf_test_release.svh : generated cases checked descriptor by descriptor
+// ============================================================================
+
+localparam int RELEASE_DRAIN = 400000;
+
+// Longest wait of an APB table read behind the delay engine's setup reads.
+// The interface specification does not give it yet, so 0 leaves it unchecked
+// and the test prints the longest wait seen.
+localparam int APB_TABLE_READ_WAIT_MAX = 0;
+
+typedef struct {
+  int     state;
+  int     cause;
+  int     index;
+  longint timestamp;
+  int     samples;
+  int     count;
+  int     members;
+  int     beams;
+  int     mode;
+  int     flags;
+  int     checks;
+} release_desc_t;
+
+localparam int CHECK_SAMPLES = 1;
+localparam int CHECK_COUNT = 2;
+localparam int CHECK_MEMBERS = 4;
+localparam int CHECK_BEAMS = 8;
+localparam int CHECK_FLAGS = 16;
+
+release_desc_t release_wanted      [$];
+logic   [31:0] release_events;
+logic   [31:0] release_events_fixed;
+int            release_failures = 0;
+int            release_read_wait_max = 0;
+int            release_reads = 0;
+
+function automatic void release_fail(string text);
+  release_failures++;
+  tb_error($sformatf("RELEASE: %s", text));
+endfunction
+
+// ----------------------------------------------------------------------------
+// Model files
+// ----------------------------------------------------------------------------
+task automatic read_release_descriptors(string name);
+  int            handle;
+  int            n;
+  release_desc_t want;
+  string         kind;
+  handle = $fopen(name, "r");
+  if (handle == 0) test_fail($sformatf("cannot open %s", name));
+  release_wanted.delete();
+  while ($fscanf(handle, " %s", kind) == 1) begin
+    if (kind == "E") begin
+      void'($fscanf(handle, " %h %h", release_events, release_events_fixed));
+      continue;
+    end
+    if ($fscanf(
+            handle,
+            " %d %d %d %d %d %d %d %d %d %d %d %d",
+            n,
+            want.state,
+            want.cause,
+            want.index,
+            want.timestamp,
+            want.samples,
+            want.count,
+            want.members,
+            want.beams,
+            want.mode,
+            want.flags,
+            want.checks
+        ) != 12 || n != release_wanted.size()) begin
+      test_fail($sformatf("%s: bad row %0d", name, release_wanted.size()));
+    end
+    release_wanted.push_back(want);
+  end
+  $fclose(handle);
+  if (release_wanted.size() == 0) test_fail($sformatf("%s holds no descriptor", name));
+endtask
+
+task automatic play_gaps(string name, longint base);
+  int     handle;
+  longint sample;
+  int     cycles;
+  handle = $fopen(name, "r");
+  if (handle == 0) test_fail($sformatf("cannot open %s", name));
+  while ($fscanf(handle, " G %d %d", sample, cycles) == 2) begin
+    u_adc.add_gap(base + sample, cycles);
+    $display("RELEASE: ADC gap of %0d cycles before sample %0d", cycles, base + sample);
+  end
+  $fclose(handle);
+endtask
+
+// Table reads issued back to back once the scan has started
+task automatic play_reads(string name, longint base);
+  int          handle;
+  longint      start;
+  logic [31:0] addr;
+  logic [31:0] data;
+  logic [31:0] want   [$];
+  logic [31:0] where  [$];
+  handle = $fopen(name, "r");
+  if (handle == 0) test_fail($sformatf("cannot open %s", name));
+  if ($fscanf(handle, " S %d", start) != 1) begin
+    $fclose(handle);
+    return;
+  end
+  while ($fscanf(handle, " R %h %h", addr, data) == 2) begin
+    where.push_back(addr);
+    want.push_back(data);
+  end
+  $fclose(handle);
+
+  while (adc_index < base + start) @(posedge clk);
+  $display("RELEASE: %0d table reads from sample %0d", want.size(), adc_index);
+  foreach (where[i]) u_apb.apb_post(1'b0, APB_ADDR_W'(where[i]), '0);
+  foreach (where[i]) begin
+    bit error;
+    int waits;
+    while (u_apb.responses.size() == 0) @(posedge clk);
+    waits = u_apb.responses[0].wait_states;
+    u_apb.apb_collect(data, error);
+    release_reads++;
+    if (waits > release_read_wait_max) release_read_wait_max = waits;
+    if (error) release_fail($sformatf("table read 0x%05h: PSLVERR", where[i]));
+    else if (data !== want[i]) begin
+      release_fail($sformatf("table read 0x%05h: 0x%08h, model 0x%08h", where[i], data, want[i]));
+    end
+    if (APB_TABLE_READ_WAIT_MAX > 0 && waits > APB_TABLE_READ_WAIT_MAX) begin
+      release_fail($sformatf("table read 0x%05h waited %0d cycles", where[i], waits));
+    end
+  end
+  $display("RELEASE: %0d table reads, longest wait %0d cycles", release_reads,
+           release_read_wait_max);
+endtask
+
+// ----------------------------------------------------------------------------
+// Comparison
+// ----------------------------------------------------------------------------
+function automatic string wanted_text(release_desc_t want, longint base);
+  return $sformatf(
+      "index=%0d state=%0d cause=%0d ts=%0d count=%0d members=%0d beams=%0d flags=%0h",
+      want.index,
+      want.state,
+      want.cause,
+      base + want.timestamp,
+      want.count,
+      want.members,
+      want.beams,
+      want.flags
+  );
+endfunction
+
+// The block counts samples from its reset. Every entry of a case is fired
+// once in order, so the first descriptor's index names its trigger and sets
+// the origin of the block's timestamps.
+function automatic void compare_release(output longint base);
+  int lines = u_scoreboard.lines.size();
+  int total = (lines > release_wanted.size()) ? lines : release_wanted.size();
+  base = 0;
+  if (lines > 0 && u_scoreboard.lines[0].desc.index < u_scoreboard.triggers.size()) begin
+    int first = int'(u_scoreboard.lines[0].desc.index);
+    base = longint'(u_scoreboard.lines[0].desc.timestamp) -
+        (u_scoreboard.triggers[first].sample - u_scoreboard.triggers[0].sample);
+  end
+  for (int n = 0; n < total; n++) begin
+    descriptor_t   got;
+    release_desc_t want;
+    bit            bad = 1'b0;
+    if (n >= lines) begin
+      release_fail($sformatf("descriptor %0d missing, model %s", n, wanted_text(
+                   release_wanted[n], base)));
+      continue;
+    end
+    got = u_scoreboard.lines[n].desc;
+    if (n >= release_wanted.size()) begin
+      release_fail($sformatf("descriptor %0d not in the model: %s", n, descriptor_text(got)));
+      continue;
+    end
+    want = release_wanted[n];
+    if (got.seq != desc_seq_t'(n) || u_scoreboard.lines[n].slot != n % slot_count) bad = 1'b1;
+    if (int'(got.state) != want.state || int'(got.cause) != want.cause) bad = 1'b1;
+    if (int'(got.index) != want.index) bad = 1'b1;
+    if (got.timestamp != TIME_W'(base + want.timestamp)) bad = 1'b1;
+    if ((want.checks & CHECK_SAMPLES) && int'(got.sample_count) != want.samples) bad = 1'b1;
+    if ((want.checks & CHECK_COUNT) && int'(got.overrange_count) != want.count) bad = 1'b1;
+    if ((want.checks & CHECK_MEMBERS) && got.members != want.members) bad = 1'b1;
+    if ((want.checks & CHECK_BEAMS) && (got.beams != want.beams || int'(got.out_mode) != want.mode))
+      bad = 1'b1;
+    if ((want.checks & CHECK_FLAGS) && int'(got.flags) != want.flags) bad = 1'b1;
+    if (got.reserved != '0) bad = 1'b1;
+    if (got.state == DESC_COMPLETE) begin
+      int beats = line_beats(out_mode_e'(want.mode), want.beams, want.samples);
+      if (!u_scoreboard.lines[n].had_in_progress || u_scoreboard.lines[n].beats != beats)
+        bad = 1'b1;
+    end else if (u_scoreboard.lines[n].beats != 0 && want.cause != int'(DROP_NONE) &&
+                 (want.cause == int'(DROP_SEQUENCE) || want.cause == int'(DROP_CONFIG) ||
+                  want.cause == int'(DROP_BUSY))) begin
+      bad = 1'b1;
+    end
+    if (bad) begin
+      release_fail($sformatf("descriptor %0d: %s slot %0d beats %0d, model %s", n, descriptor_text(
+                   got), u_scoreboard.lines[n].slot, u_scoreboard.lines[n].beats, wanted_text(
+                   want, base)));
+    end
+  end
+endfunction
+
+task automatic check_release_counters();
+  logic [31:0] value;
+  int          complete = 0;
+  int          dropped = 0;
+  foreach (release_wanted[n]) begin
+    if (release_wanted[n].state == int'(DESC_COMPLETE)) complete++;
+    else dropped++;
+  end
+  read_reg(REG_LINE_COUNT, value);
+  if (value != complete) release_fail($sformatf("LINE_COUNT %0d, model %0d", value, complete));
+  read_reg(REG_DROP_COUNT, value);
+  if (value != dropped) release_fail($sformatf("DROP_COUNT %0d, model %0d", value, dropped));
+  read_reg(REG_EVENTS, value);
+  if ((value & release_events_fixed) != (release_events & release_events_fixed)) begin
+    release_fail($sformatf("EVENTS 0x%08h, model 0x%08h in bits 0x%08h", value, release_events,
+                           release_events_fixed));
+  end
+endtask
+
+// A short count is compared rather than failed at once, so that the report
+// names the descriptors that are missing.
+task automatic release_wait(int count, longint limit);
+  longint unsigned start = cycle;
+  while (count_finals() < count && cycle - start < limit) @(posedge clk);
+  if (count_finals() < count) begin
+    $display("RELEASE: %0d of %0d descriptors after %0d cycles", count_finals(), count, limit);
+  end
+  start = cycle;
+  while (!u_axi.quiescent() && cycle - start < 100000) @(posedge clk);
+  repeat (2000) @(posedge clk);
+endtask
+
+// ----------------------------------------------------------------------------
+// Release case
+// ----------------------------------------------------------------------------
+// Plays a generated case (+SCENE) with its ADC gaps and table reads, and
+// compares every descriptor field that the model fixes, every line word and
+// the counters with the bit-true model.
+task automatic test_release();
+  string  folder;
+  longint last;
+  longint base;
+
+  if (!$value$plusargs("SCENE=%s", folder)) test_fail("no +SCENE folder");
+  read_release_descriptors({folder, "/descriptors.txt"});
+
+  apply_reset();
+  restart_log();
+  play_program({folder, "/program.txt"});
+  play_triggers(folder, last);
+  base = u_scoreboard.triggers[0].sample;
+  play_gaps({folder, "/gaps.txt"}, base);
+  fork
+    play_reads({folder, "/reads.txt"}, base);
+  join_none
+
+  release_wait(release_wanted.size(), longint'(last - adc_index) + RELEASE_DRAIN);
+  wait fork;
+
+  u_scoreboard.replay(log_start);
+  compare_release(base);
+  $display("RELEASE: first trigger at sample %0d of the block", base);
+  u_scoreboard.check_expect_file({folder, "/expect.txt"});
+  if (u_scoreboard.failures != 0) release_fail(u_scoreboard.first_failure);
+  if (u_apb.mismatch_count != 0) release_fail("unexpected PSLVERR outcome");
+  if (u_axi.protocol_errors != 0) release_fail("AXI protocol error");
+  check_release_counters();
+  $display("RELEASE: %0d descriptors found, %0d in the model", u_scoreboard.lines.size(),
+           release_wanted.size());
+  if (release_failures != 0) begin
+    test_fail($sformatf("%0d differences from the model", release_failures));
+  end
+endtask
