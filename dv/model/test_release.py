@@ -168,3 +168,13 @@ def test_read_back_formats():
     assert bm.read_back(block, bm.filt_base(0) + 0x208) == 0xFF800000
     assert bm.read_back(block, bm.apod_base(0)) == 0xFFF
     assert bm.read_back(block, bm.line_base(0) + 4) == 0xDEADBEEF
+
+
+def test_cause_templates_raise_their_cause(scene):
+    # The member variants of the drop cases raise their cause on their own.
+    base = rel.templates(scene)
+    shots = [rel.Shot(replace(base[0]), 0), rel.Shot(rel.wide(base[0], scene), 0),
+             rel.Shot(replace(base[2], depth_step=base[1].depth_step), 2),
+             rel.Shot(replace(base[0]), 0)]
+    descriptors, _ = rel.zero_run(scene, shots)
+    assert [d.cause for d in descriptors] == ["none", bm.DROP_WINDOW, bm.DROP_DELAY, "none"]
