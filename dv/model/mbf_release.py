@@ -28,6 +28,7 @@ LATE_OFFSET    = 64           # a late member follows its long predecessor this 
 LONG_LENGTH    = 2400         # a line this long makes the line after it overrun
 BURST_FILL     = 5            # the shadow line and four queue entries
 SHORT_LENGTHS  = (1, 16, 64, 125)
+READ_ENTRIES   = 8            # line-table entries read in each bank
 BAD_DESC       = 0xEE         # a descriptor that no entry expects
 TEMPLATES      = ("focused", "plane40", "plane0", "diverging")
 CAUSES         = ("config", "sequence", "busy", "adc", "overrun", "window", "delay")
@@ -226,7 +227,7 @@ def last_token(scene):
     return shots
 
 
-def short_lines(scene, rounds=4):
+def short_lines(scene, rounds=25):
     base = templates(scene)
     shots = [Shot(replace(base[0], length=length), 0)
              for _ in range(rounds) for length in SHORT_LENGTHS]
@@ -235,9 +236,10 @@ def short_lines(scene, rounds=4):
     return shots
 
 
-def interval_scan(scene, lines=40):
+def interval_scan(scene, lines=100):
     base = templates(scene)
-    shots = [Shot(replace(base[0]), 0) for _ in range(lines)]
+    shots = [Shot(replace(base[0], length=64 if n % 2 else base[0].length), 0)
+             for n in range(lines)]
     for previous, shot in zip(shots, shots[1:]):
         shot.gap = bm.min_interval(previous.entry.length)
     return shots
@@ -401,7 +403,7 @@ def generate(path, out):
     with open(os.path.join(out, READ_FILE), "w") as handle:
         if reads:
             handle.write(f"S {times[2]}\n")
-            for address in table_addresses(len(entries)):
+            for address in table_addresses(READ_ENTRIES):
                 handle.write(f"R {address:05x} {bm.read_back(block, address):08x}\n")
     bm.write_expected(descriptors, os.path.join(out, mbf_gen.EXPECT_FILE))
     bm.write_descriptors(descriptors, os.path.join(out, DESCRIPTOR_FILE))

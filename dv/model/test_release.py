@@ -139,7 +139,7 @@ def test_min_interval(length, interval):
 
 def test_short_lines_at_min_interval_complete(scene):
     descriptors, times = rel.zero_run(scene, rel.short_lines(scene))
-    assert all(d.state == 2 for d in descriptors) and len(descriptors) == 16
+    assert all(d.state == 2 for d in descriptors) and len(descriptors) == 100
     assert set(np.diff(times)) == {144}
     assert not any(d.flags & bm.FLAG_EARLY for d in descriptors)
 

@@ -35,6 +35,7 @@ logic   [31:0] release_events_fixed;
 int            release_failures = 0;
 int            release_read_wait_max = 0;
 int            release_reads = 0;
+longint        release_reads_end = -1;
 
 function automatic void release_fail(string text);
   release_failures++;
@@ -133,8 +134,9 @@ task automatic play_reads(string name, longint base);
       release_fail($sformatf("table read 0x%05h waited %0d cycles", where[i], waits));
     end
   end
-  $display("RELEASE: %0d table reads, longest wait %0d cycles", release_reads,
-           release_read_wait_max);
+  release_reads_end = adc_index;
+  $display("RELEASE: %0d table reads, longest wait %0d cycles, last at sample %0d", release_reads,
+           release_read_wait_max, release_reads_end);
 endtask
 
 // ----------------------------------------------------------------------------
@@ -177,7 +179,8 @@ function automatic void compare_release(output longint base);
     end
     got = u_scoreboard.lines[n].desc;
     if (n >= release_wanted.size()) begin
-      release_fail($sformatf("descriptor %0d not in the model: %s", n, descriptor_text(got)));
+      release_fail($sformatf("descriptor %0d not in the model: %s members=%0d", n,
+                             descriptor_text(got), got.members));
       continue;
     end
     want = release_wanted[n];
@@ -201,11 +204,10 @@ function automatic void compare_release(output longint base);
                   want.cause == int'(DROP_BUSY))) begin
       bad = 1'b1;
     end
-    if (bad) begin
-      release_fail($sformatf("descriptor %0d: %s slot %0d beats %0d, model %s", n, descriptor_text(
-                   got), u_scoreboard.lines[n].slot, u_scoreboard.lines[n].beats, wanted_text(
-                   want, base)));
-    end
+    $display("RELEASE: %s descriptor %0d: %s members=%0d flags=%0h beats %0d, model %s",
+             bad ? "differs" : "matches", n, descriptor_text(got), got.members, got.flags,
+             u_scoreboard.lines[n].beats, wanted_text(want, base));
+    if (bad) release_fail($sformatf("descriptor %0d differs from the model", n));
   end
 endfunction
 
@@ -267,6 +269,7 @@ task automatic test_release();
 
   release_wait(release_wanted.size(), longint'(last - adc_index) + RELEASE_DRAIN);
   wait fork;
+  if (release_reads_end > last) release_fail("the table reads outlast the scan");
 
   u_scoreboard.replay(log_start);
   compare_release(base);
