@@ -66,6 +66,9 @@ scenes: $(SCENES:%=$(SCENE_DIR)/%/expect.txt) $(SCENE_DIR)/min_linear_7m5_points
 $(SCENE_DIR)/%/expect.txt: dv/tests/cases/%.json $(wildcard dv/model/*.py)
 	$(PYTHON) dv/model/mbf_gen.py $< --out $(@D)
 
+$(SCENE_DIR)/release_%/expect.txt: dv/tests/cases/release/%.json dv/tests/cases/release/base.json $(wildcard dv/model/*.py)
+	$(PYTHON) dv/model/mbf_gen.py $< --out $(@D)
+
 $(SCENE_DIR)/min_linear_7m5_points/expect.txt: dv/tests/cases/linear_7m5_points.json $(wildcard dv/model/*.py)
 	$(PYTHON) dv/model/mbf_gen.py $< --minimal --out $(@D)
 

@@ -11,13 +11,13 @@ import pytest
 import mbf_bitmodel as bm
 import mbf_release as rel
 
-CASES = os.path.join(os.path.dirname(__file__), "..", "tests", "cases")
+CASES = os.path.join(os.path.dirname(__file__), "..", "tests", "cases", "release")
 COMPOUND = bm.DROP_COMPOUND
 
 
 @pytest.fixture(scope="module")
 def scene():
-    return rel.load_case(os.path.join(CASES, "release_last_token.json"))[0]
+    return rel.load_case(os.path.join(CASES, "last_token.json"))[0]
 
 
 def group_shots(scene, size, place=None, cause=None):
