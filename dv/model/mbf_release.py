@@ -75,7 +75,7 @@ def member(entry, size, place):
     return entry
 
 
-def wide(entry, scene, separation=12e-3, f_number=0.5):
+def wide(entry, separation=12e-3, f_number=0.5):
     """Two beams far apart with a wide aperture, so a weighted pair leaves its window."""
     entry = replace(entry, beams=[replace(b) for b in entry.beams])
     entry.beams_minus_one = 1
@@ -123,7 +123,7 @@ def member_drops(scene, cause, sizes=(2, 3, 16)):
             elif cause == "adc":
                 target.adc_gap = True
             elif cause == "window":
-                target.entry = member(wide(base[0], scene), size, place)
+                target.entry = member(wide(base[0]), size, place)
                 target.template = 0
             elif cause == "delay":
                 target.entry = member(replace(base[2], depth_step=entry.depth_step), size, place)
@@ -138,11 +138,7 @@ def member_drops(scene, cause, sizes=(2, 3, 16)):
                 # Earlier members fill the queue behind a running line, the
                 # member in place is rejected and the rest follow relaxed.
                 if place >= BURST_FILL + 1:
-                    for shot in group[:place - BURST_FILL - 1]:
-                        shots.append(shot)
-                    runner = group[place - BURST_FILL - 1]
-                    runner.entry = replace(runner.entry)
-                    shots.append(runner)
+                    shots += group[:place - BURST_FILL]
                     burst = group[place - BURST_FILL:place]
                     burst[0].gap = 460
                     for shot in burst[1:]:

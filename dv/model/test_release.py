@@ -173,7 +173,7 @@ def test_read_back_formats():
 def test_cause_templates_raise_their_cause(scene):
     # The member variants of the drop cases raise their cause on their own.
     base = rel.templates(scene)
-    shots = [rel.Shot(replace(base[0]), 0), rel.Shot(rel.wide(base[0], scene), 0),
+    shots = [rel.Shot(replace(base[0]), 0), rel.Shot(rel.wide(base[0]), 0),
              rel.Shot(replace(base[2], depth_step=base[1].depth_step), 2),
              rel.Shot(replace(base[0]), 0)]
     descriptors, _ = rel.zero_run(scene, shots)
