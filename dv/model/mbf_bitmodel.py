@@ -1248,6 +1248,9 @@ def run(block, codes, overrange, triggers, build=None, gaps=(), info=None):
                 overrange=group["overrange"],
                 flags=group["flags"] | (FLAG_COMP_SAT if saturated else 0)
                 | (FLAG_OVERRANGE if group["overrange"] else 0)))
+        elif not group["queued"]:
+            raise Undecided("every member place of a group is a BUSY reject, for which the "
+                            "interface specification gives no descriptor")
         else:
             descriptors.append(Descriptor(group["index"], group["timestamp"], 3, DROP_COMPOUND,
                                           members=group["member"] + 1, beams=group["beams"]))
@@ -1276,12 +1279,12 @@ def run(block, codes, overrange, triggers, build=None, gaps=(), info=None):
                              member=entry.comp_member, dropped=entry.comp_member != 0,
                              index=firing.index, timestamp=firing.timestamp, runs=[], iq=[],
                              weights=[], overrange=0, flags=0, saturated=False,
-                             beams=entry.beams_minus_one + 1)
+                             beams=entry.beams_minus_one + 1, queued=0)
             group["member"] = entry.comp_member
             group["dropped"] |= result is None or result.cause != DROP_NONE
             if not firing.busy:
                 group.update(index=firing.index, timestamp=firing.timestamp,
-                             beams=entry.beams_minus_one + 1)
+                             beams=entry.beams_minus_one + 1, queued=group["queued"] + 1)
             if firing.run is not None:
                 group["runs"].append(firing.run)
             if result is not None and result.cause == DROP_NONE:
