@@ -57,7 +57,8 @@ SCENES = linear_7m5_points convex_2m5_c1400_45deg phased_2m5_45deg_near \
          phased_3m5_accept \
          release_drops_config release_drops_sequence release_drops_busy release_drops_adc \
          release_drops_overrun release_drops_window release_drops_delay release_busy_group \
-         release_bursts release_delay_steps release_last_token release_interval_scan \
+         release_bursts_mid_1 release_bursts_mid_2 release_bursts_full_1 release_bursts_full_2 \
+         release_delay_steps release_last_token release_interval_scan \
          release_short_lines
 SCENE_DIR = build/scenes
 

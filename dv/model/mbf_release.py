@@ -169,29 +169,29 @@ def busy_group(scene, size=4, storm=2):
     return shots
 
 
-def bursts(scene):
+def bursts(scene, spacing=1, full=False):
+    """Triggers spacing cycles apart while a line runs.
+
+    Mid-line, eight triggers meet an empty queue. With full set, five
+    triggers fill it first and a burst of six meets it full.
+    """
     base = templates(scene)
     short = replace(base[0], length=64)
-    shots = []
-    for spacing in (1, 2):
-        # Mid-line: the queue is empty when the burst starts
-        shots.append(Shot(replace(base[0], length=1200), 0))
-        burst = [Shot(replace(short), 0) for _ in range(8)]
-        burst[0].gap = 700
-        for shot in burst[1:]:
-            shot.gap = spacing
-        shots += burst
-        # Queue full: five triggers fill it, then a burst meets it full
-        shots.append(Shot(replace(base[0], length=1200), 0))
+    shots = [Shot(replace(base[0], length=1200), 0)]
+    if full:
         fill = [Shot(replace(short), 0) for _ in range(BURST_FILL)]
         fill[0].gap = 600
         for shot in fill[1:]:
             shot.gap = 20
         burst = [Shot(replace(short), 0) for _ in range(6)]
         burst[0].gap = 100
-        for shot in burst[1:]:
-            shot.gap = spacing
-        shots += fill + burst
+        shots += fill
+    else:
+        burst = [Shot(replace(short), 0) for _ in range(8)]
+        burst[0].gap = 700
+    for shot in burst[1:]:
+        shot.gap = spacing
+    shots += burst
     shots.append(Shot(replace(base[0]), 0))
     return shots
 

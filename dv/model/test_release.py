@@ -87,18 +87,20 @@ def test_busy_run_of_a_member_follows_the_group(scene):
     assert causes.count(bm.DROP_BUSY) == 4
 
 
-def test_every_trigger_is_queued_or_counted(scene):
-    shots = rel.bursts(scene)
+@pytest.mark.parametrize("spacing", [1, 2])
+@pytest.mark.parametrize("full,run", [(False, 3), (True, 6)])
+def test_every_trigger_is_queued_or_counted(scene, spacing, full, run):
+    shots = rel.bursts(scene, spacing, full)
     descriptors, _ = rel.zero_run(scene, shots)
     queued = sum(1 for d in descriptors if d.cause != bm.DROP_BUSY)
     counted = sum(d.rejects for d in descriptors if d.cause == bm.DROP_BUSY)
     assert queued + counted == len(shots)
-    assert [d.rejects for d in descriptors if d.cause == bm.DROP_BUSY] == [3, 6, 3, 6]
+    assert [d.rejects for d in descriptors if d.cause == bm.DROP_BUSY] == [run]
 
 
-def test_burst_busy_descriptor_follows_newest_queued_line(scene):
-    shots = rel.bursts(scene)
-    descriptors, _ = rel.zero_run(scene, shots)
+@pytest.mark.parametrize("full", [False, True])
+def test_burst_busy_descriptor_follows_newest_queued_line(scene, full):
+    descriptors, _ = rel.zero_run(scene, rel.bursts(scene, 1, full))
     for n, d in enumerate(descriptors):
         if d.cause == bm.DROP_BUSY:
             assert descriptors[n - 1].state == 2 and descriptors[n - 1].index == d.index - 1

@@ -30,6 +30,7 @@ localparam int CHECK_BEAMS = 8;
 localparam int CHECK_FLAGS = 16;
 
 release_desc_t release_wanted      [$];
+logic   [31:0] release_words       [$][$];
 logic   [31:0] release_events;
 logic   [31:0] release_events_fixed;
 int            release_failures = 0;
@@ -80,6 +81,31 @@ task automatic read_release_descriptors(string name);
   end
   $fclose(handle);
   if (release_wanted.size() == 0) test_fail($sformatf("%s holds no descriptor", name));
+endtask
+
+// Expected line file: a header per descriptor, then the words of its samples
+task automatic read_release_words(string name);
+  int handle;
+  int n, state, cause, samples, words;
+  handle = $fopen(name, "r");
+  if (handle == 0) test_fail($sformatf("cannot open %s", name));
+  release_words.delete();
+  while ($fscanf(handle, " L %d %d %d %d %d", n, state, cause, samples, words) == 5) begin
+    logic [31:0] line[$];
+    for (int k = 0; k < samples * words; k++) begin
+      logic [31:0] value;
+      if ($fscanf(handle, " %h", value) != 1) test_fail($sformatf("%s: line %0d cut short", name, n
+                                                                  ));
+      line.push_back(value);
+    end
+    if (n != release_words.size()) test_fail($sformatf("%s: line %0d out of order", name, n));
+    release_words.push_back(line);
+  end
+  $fclose(handle);
+  if (release_words.size() != release_wanted.size()) begin
+    test_fail($sformatf("%s holds %0d lines, the descriptor file %0d", name, release_words.size(),
+                        release_wanted.size()));
+  end
 endtask
 
 task automatic play_gaps(string name, longint base);
@@ -161,30 +187,55 @@ endfunction
 // the origin of the block's timestamps.
 function automatic void compare_release(output longint base);
   int lines = u_scoreboard.lines.size();
-  int total = (lines > release_wanted.size()) ? lines : release_wanted.size();
+  int got_n = 0;
+  int want_n = 0;
   base = 0;
   if (lines > 0 && u_scoreboard.lines[0].desc.index < u_scoreboard.triggers.size()) begin
     int first = int'(u_scoreboard.lines[0].desc.index);
     base = longint'(u_scoreboard.lines[0].desc.timestamp) -
         (u_scoreboard.triggers[first].sample - u_scoreboard.triggers[0].sample);
   end
-  for (int n = 0; n < total; n++) begin
+
+  // Descriptors are paired by trigger (index and timestamp), so one extra or
+  // missing descriptor is reported alone and the rest stay aligned.
+  while (got_n < lines || want_n < release_wanted.size()) begin
     descriptor_t   got;
     release_desc_t want;
     bit            bad = 1'b0;
-    if (n >= lines) begin
-      release_fail($sformatf("descriptor %0d missing, model %s", n, wanted_text(
-                   release_wanted[n], base)));
+    if (got_n >= lines) begin
+      release_fail($sformatf("descriptor missing, model %s", wanted_text(release_wanted[want_n],
+                                                                          base)));
+      want_n++;
       continue;
     end
-    got = u_scoreboard.lines[n].desc;
-    if (n >= release_wanted.size()) begin
-      release_fail($sformatf("descriptor %0d not in the model: %s members=%0d", n,
+    got = u_scoreboard.lines[got_n].desc;
+    if (got.seq != desc_seq_t'(got_n) || u_scoreboard.lines[got_n].slot != got_n % slot_count) begin
+      release_fail($sformatf("descriptor %0d: sequence %0d in slot %0d", got_n, got.seq,
+                             u_scoreboard.lines[got_n].slot));
+    end
+    if (want_n >= release_wanted.size()) begin
+      release_fail($sformatf("descriptor %0d not in the model: %s members=%0d", got_n,
                              descriptor_text(got), got.members));
+      got_n++;
       continue;
     end
-    want = release_wanted[n];
-    if (got.seq != desc_seq_t'(n) || u_scoreboard.lines[n].slot != n % slot_count) bad = 1'b1;
+    if (!same_trigger(got, release_wanted[want_n], base)) begin
+      if (got_n + 1 < lines &&
+          same_trigger(u_scoreboard.lines[got_n+1].desc, release_wanted[want_n], base)) begin
+        release_fail($sformatf("descriptor %0d not in the model: %s members=%0d", got_n,
+                               descriptor_text(got), got.members));
+        got_n++;
+        continue;
+      end
+      if (want_n + 1 < release_wanted.size() &&
+          same_trigger(got, release_wanted[want_n+1], base)) begin
+        release_fail($sformatf("descriptor missing before %0d, model %s", got_n, wanted_text(
+                               release_wanted[want_n], base)));
+        want_n++;
+        continue;
+      end
+    end
+    want = release_wanted[want_n];
     if (int'(got.state) != want.state || int'(got.cause) != want.cause) bad = 1'b1;
     if (int'(got.index) != want.index) bad = 1'b1;
     if (got.timestamp != TIME_W'(base + want.timestamp)) bad = 1'b1;
@@ -197,18 +248,37 @@ function automatic void compare_release(output longint base);
     if (got.reserved != '0) bad = 1'b1;
     if (got.state == DESC_COMPLETE) begin
       int beats = line_beats(out_mode_e'(want.mode), want.beams, want.samples);
-      if (!u_scoreboard.lines[n].had_in_progress || u_scoreboard.lines[n].beats != beats)
+      if (!u_scoreboard.lines[got_n].had_in_progress || u_scoreboard.lines[got_n].beats != beats)
         bad = 1'b1;
-    end else if (u_scoreboard.lines[n].beats != 0 && want.cause != int'(DROP_NONE) &&
-                 (want.cause == int'(DROP_SEQUENCE) || want.cause == int'(DROP_CONFIG) ||
-                  want.cause == int'(DROP_BUSY))) begin
+    end else if (u_scoreboard.lines[got_n].beats != 0 && (want.cause == int'(DROP_SEQUENCE) ||
+                                                          want.cause == int'(DROP_CONFIG) ||
+                                                          want.cause == int'(DROP_BUSY))) begin
       bad = 1'b1;
     end
+    if (!bad && got.state == DESC_COMPLETE) begin
+      foreach (release_words[want_n][k]) begin
+        if (k >= u_scoreboard.lines[got_n].words.size() ||
+            u_scoreboard.lines[got_n].words[k] !== release_words[want_n][k]) begin
+          release_fail($sformatf("descriptor %0d word %0d: 0x%08h, model 0x%08h", got_n, k,
+                                 (k < u_scoreboard.lines[got_n].words.size()) ?
+                                 u_scoreboard.lines[got_n].words[k] : 'x,
+                                 release_words[want_n][k]));
+          bad = 1'b1;
+          break;
+        end
+      end
+    end
     $display("RELEASE: %s descriptor %0d: %s members=%0d flags=%0h beats %0d, model %s",
-             bad ? "differs" : "matches", n, descriptor_text(got), got.members, got.flags,
-             u_scoreboard.lines[n].beats, wanted_text(want, base));
-    if (bad) release_fail($sformatf("descriptor %0d differs from the model", n));
+             bad ? "differs" : "matches", got_n, descriptor_text(got), got.members, got.flags,
+             u_scoreboard.lines[got_n].beats, wanted_text(want, base));
+    if (bad) release_fail($sformatf("descriptor %0d differs from the model", got_n));
+    got_n++;
+    want_n++;
   end
+endfunction
+
+function automatic bit same_trigger(descriptor_t got, release_desc_t want, longint base);
+  return int'(got.index) == want.index && got.timestamp == TIME_W'(base + want.timestamp);
 endfunction
 
 task automatic check_release_counters();
@@ -256,6 +326,7 @@ task automatic test_release();
 
   if (!$value$plusargs("SCENE=%s", folder)) test_fail("no +SCENE folder");
   read_release_descriptors({folder, "/descriptors.txt"});
+  read_release_words({folder, "/expect.txt"});
 
   apply_reset();
   restart_log();
@@ -274,7 +345,6 @@ task automatic test_release();
   u_scoreboard.replay(log_start);
   compare_release(base);
   $display("RELEASE: first trigger at sample %0d of the block", base);
-  u_scoreboard.check_expect_file({folder, "/expect.txt"});
   if (u_scoreboard.failures != 0) release_fail(u_scoreboard.first_failure);
   if (u_apb.mismatch_count != 0) release_fail("unexpected PSLVERR outcome");
   if (u_axi.protocol_errors != 0) release_fail("AXI protocol error");
