@@ -3,6 +3,7 @@
 // ============================================================================
 
 localparam int RELEASE_DRAIN = 400000;
+localparam int RELEASE_TAIL = 10000;
 
 // Longest wait of an APB table read behind the delay engine's setup reads.
 // The interface specification does not give it yet, so 0 leaves it unchecked
@@ -301,10 +302,12 @@ task automatic check_release_counters();
 endtask
 
 // A short count is compared rather than failed at once, so that the report
-// names the descriptors that are missing.
-task automatic release_wait(int count, longint limit);
+// names the descriptors that are missing. The wait also runs well past the
+// last trigger, so that descriptors beyond the model's count are seen.
+task automatic release_wait(int count, longint last, longint limit);
   longint unsigned start = cycle;
-  while (count_finals() < count && cycle - start < limit) @(posedge clk);
+  while ((count_finals() < count || adc_index < last + RELEASE_TAIL) && cycle - start < limit)
+    @(posedge clk);
   if (count_finals() < count) begin
     $display("RELEASE: %0d of %0d descriptors after %0d cycles", count_finals(), count, limit);
   end
@@ -338,7 +341,7 @@ task automatic test_release();
     play_reads({folder, "/reads.txt"}, base);
   join_none
 
-  release_wait(release_wanted.size(), longint'(last - adc_index) + RELEASE_DRAIN);
+  release_wait(release_wanted.size(), last, longint'(last - adc_index) + RELEASE_DRAIN);
   wait fork;
   if (release_reads_end > last) release_fail("the table reads outlast the scan");
 
