@@ -591,6 +591,7 @@ module mbf_tb_top
   `include "mbf_test_review.svh"
   `include "mbf_test_perf.svh"
   `include "mbf_test_interval.svh"
+  `include "mbf_test_release.svh"
 
   initial begin
     longint unsigned limit;
@@ -626,6 +627,7 @@ module mbf_tb_top
       "near_field":        test_near_field();
       "window_drop":       test_window_drop();
       "reset_axi_burst":   test_reset_axi_burst();
+      "release":           test_release();
       default: begin
         bit found;
         run_perf_test(test_name, found);
