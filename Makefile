@@ -54,12 +54,20 @@ test-python:
 # ----------------------------------------------------------------------------
 SCENES = linear_7m5_points convex_2m5_c1400_45deg phased_2m5_45deg_near \
          linear_7m5_plane_compound phased_2m5_diverging linear_7m5_overrange \
-         phased_3m5_accept
+         phased_3m5_accept \
+         release_drops_config release_drops_sequence release_drops_busy release_drops_adc \
+         release_drops_overrun release_drops_window release_drops_delay release_busy_group \
+         release_bursts_mid_1 release_bursts_mid_2 release_bursts_full_1 release_bursts_full_2 \
+         release_delay_steps release_last_token release_interval_scan \
+         release_short_lines
 SCENE_DIR = build/scenes
 
 scenes: $(SCENES:%=$(SCENE_DIR)/%/expect.txt) $(SCENE_DIR)/min_linear_7m5_points/expect.txt
 
 $(SCENE_DIR)/%/expect.txt: dv/tests/cases/%.json $(wildcard dv/model/*.py)
+	$(PYTHON) dv/model/mbf_gen.py $< --out $(@D)
+
+$(SCENE_DIR)/release_%/expect.txt: dv/tests/cases/release/%.json dv/tests/cases/release/base.json $(wildcard dv/model/*.py)
 	$(PYTHON) dv/model/mbf_gen.py $< --out $(@D)
 
 $(SCENE_DIR)/min_linear_7m5_points/expect.txt: dv/tests/cases/linear_7m5_points.json $(wildcard dv/model/*.py)
