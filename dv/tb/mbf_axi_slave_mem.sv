@@ -48,6 +48,33 @@ module mbf_axi_slave_mem
   logic [AXI_ADDR_W-1:0] error_addr_high = '0;
   int                    error_addr_count = 0;
   bit                    quiet = 1'b1;
+  int                    response_jitter = 0;
+
+  // Errors aimed at one line by its trigger timestamp, decided when the last
+  // beat of a burst is in. A data rule counts the line's bursts from 0.
+  typedef enum int {
+    AIM_DATA,
+    AIM_OPEN,
+    AIM_FINAL
+  } aim_e;
+
+  typedef struct {
+    aim_e       kind;
+    longint     timestamp;
+    int         burst;
+    logic [1:0] resp;
+    bit         used;
+  } aimed_error_t;
+
+  aimed_error_t          aimed              [$];
+  longint                aim_tolerance = 3;
+  logic [AXI_ADDR_W-1:0] ring_base = '0;
+  int unsigned           slot_stride = 0;
+  int unsigned           slot_count = 1;
+  logic [AXI_ADDR_W-1:0] desc_base = '0;
+  longint                slot_timestamp     [int unsigned];
+  int                    slot_bursts        [int unsigned];
+  int unsigned           aimed_hits = 0;
 
   // --------------------------------------------------------------------------
   // State
@@ -59,6 +86,7 @@ module mbf_axi_slave_mem
     int unsigned           burst;
     int unsigned           beats_done;
     bit                    error;
+    logic [1:0]            resp;
   } burst_t;
 
   typedef struct {
@@ -108,6 +136,56 @@ module mbf_axi_slave_mem
     return 1'b0;
   endfunction
 
+  // Aimed error of a burst, from its address and, for a descriptor, its data
+  function automatic logic [1:0] aimed_response(logic [AXI_ADDR_W-1:0] addr,
+                                                logic [AXI_DATA_W-1:0] data);
+    longint offset;
+    if (slot_count == 0) return AXI_RESP_OKAY;
+    offset = longint'(addr) - longint'(desc_base);
+    if (offset >= 0 && offset < longint'(slot_count) * DESC_BYTES) begin
+      descriptor_t  desc = decode_descriptor(data);
+      int unsigned  slot = int'(offset / DESC_BYTES);
+      if (desc.state == DESC_IN_PROGRESS) begin
+        slot_timestamp[slot] = longint'(desc.timestamp);
+        slot_bursts[slot] = 0;
+      end
+      foreach (aimed[i]) begin
+        if (aimed[i].used || aimed[i].kind == AIM_DATA) continue;
+        if ((aimed[i].kind == AIM_OPEN) != (desc.state == DESC_IN_PROGRESS)) continue;
+        if (desc.state == DESC_DROPPED && desc.cause == DROP_BUSY) continue;
+        if (timestamp_near(longint'(desc.timestamp), aimed[i].timestamp)) begin
+          aimed[i].used = 1'b1;
+          aimed_hits++;
+          return aimed[i].resp;
+        end
+      end
+      return AXI_RESP_OKAY;
+    end
+    offset = longint'(addr) - longint'(ring_base);
+    if (slot_stride > 0 && offset >= 0 && offset < longint'(slot_count) * slot_stride) begin
+      int unsigned slot = int'(offset / slot_stride);
+      if (!slot_timestamp.exists(slot)) return AXI_RESP_OKAY;
+      foreach (aimed[i]) begin
+        if (aimed[i].used || aimed[i].kind != AIM_DATA) continue;
+        if (timestamp_near(slot_timestamp[slot], aimed[i].timestamp) &&
+            slot_bursts[slot] == aimed[i].burst) begin
+          aimed[i].used = 1'b1;
+          aimed_hits++;
+          slot_bursts[slot]++;
+          return aimed[i].resp;
+        end
+      end
+      slot_bursts[slot]++;
+    end
+    return AXI_RESP_OKAY;
+  endfunction
+
+  function automatic bit timestamp_near(longint seen, longint wanted);
+    longint step = longint'(TIME_W'(seen - wanted));
+    if (step >= (longint'(1) << (TIME_W - 1))) step -= longint'(1) << TIME_W;
+    return step >= -aim_tolerance && step <= aim_tolerance;
+  endfunction
+
   // Clear queues while the master is in reset, as the interconnect would
   function automatic void flush();
     bursts.delete();
@@ -137,6 +215,7 @@ module mbf_axi_slave_mem
         burst.burst = burst_count;
         burst.beats_done = 0;
         burst.error = select_error(i_awaddr, burst_count);
+        burst.resp = burst.error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
         bursts.push_back(burst);
         burst_count++;
         outstanding++;
@@ -163,6 +242,10 @@ module mbf_axi_slave_mem
         bit         expect_last;
         beat = beats.pop_front();
         expect_last = (bursts[0].beats_done == bursts[0].len);
+        if (bursts[0].beats_done == 0 && aimed.size() > 0 && !bursts[0].error) begin
+          bursts[0].resp = aimed_response(bursts[0].addr, beat.data);
+          bursts[0].error = (bursts[0].resp != AXI_RESP_OKAY);
+        end
         entry.cycle = cycle;
         entry.burst = bursts[0].burst;
         entry.beat = bursts[0].beats_done;
@@ -186,8 +269,9 @@ module mbf_axi_slave_mem
         if (expect_last) begin
           response_t response;
           response.id   = bursts[0].id;
-          response.resp = bursts[0].error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-          response.due  = cycle + longint'(response_latency);
+          response.resp = bursts[0].resp;
+          response.due = cycle + longint'(response_latency);
+          if (response_jitter > 0) response.due += longint'($urandom_range(response_jitter));
           if (bursts[0].error) error_responses++;
           pending.push_back(response);
           void'(bursts.pop_front());
