@@ -15,6 +15,9 @@ module mbf_scoreboard
     longint unsigned cycle;
     int unsigned     beats;
     bit              had_in_progress;
+    bit              desc_error;
+    bit              open_error;
+    bit              data_error;
     logic [31:0]     words[$];
   } line_record_t;
 
@@ -81,12 +84,54 @@ module mbf_scoreboard
     longint desc_end = longint'(desc_base) + longint'(slot_count) * DESC_BYTES;
     longint ring_end = longint'(ring_base) + longint'(slot_count) * slot_stride;
 
+    bit open_error[int unsigned];
+    bit data_error[int unsigned];
+
     lines.delete();
     for (int i = first_write; i < image.writes.size(); i++) begin
       axi_write_t write = image.writes[i];
       longint     addr = longint'(write.addr);
       replayed++;
-      if (write.error) continue;
+
+      // Writes answered with an error leave memory alone but mark their line
+      if (write.error) begin
+        if (addr >= longint'(desc_base) && addr < desc_end) begin
+          int unsigned slot = int'((addr - longint'(desc_base)) / DESC_BYTES);
+          descriptor_t desc = decode_descriptor(write.data);
+          if (desc.state == DESC_IN_PROGRESS) begin
+            open_line[slot] = 1'b1;
+            opened[slot] = desc;
+            open_error[slot] = 1'b1;
+            data_error[slot] = 1'b0;
+            beats[slot] = 0;
+            words[slot].delete();
+          end else begin
+            line_record_t record;
+            record.desc = desc;
+            record.slot = slot;
+            record.cycle = write.cycle;
+            record.desc_error = 1'b1;
+            record.had_in_progress = open_line.exists(slot) && open_line[slot];
+            record.open_error = open_error.exists(slot) && open_error[slot];
+            record.data_error = data_error.exists(slot) && data_error[slot];
+            record.beats = (record.had_in_progress && beats.exists(slot)) ? beats[slot] : 0;
+            if (record.had_in_progress) begin
+              record.opening = opened[slot];
+              for (int unsigned w = 0; w < record.desc.sample_count * NUM_BEAMS &&
+                   words[slot].exists(w); w++) begin
+                record.words.push_back(words[slot][w]);
+              end
+            end
+            lines.push_back(record);
+            open_line[slot] = 1'b0;
+            open_error[slot] = 1'b0;
+            data_error[slot] = 1'b0;
+          end
+        end else if (addr >= longint'(ring_base) && addr < ring_end && slot_stride > 0) begin
+          data_error[int'((addr - longint'(ring_base)) / slot_stride)] = 1'b1;
+        end
+        continue;
+      end
 
       if (addr >= longint'(desc_base) && addr < desc_end) begin
         descriptor_t desc;
@@ -100,6 +145,8 @@ module mbf_scoreboard
           end
           open_line[slot] = 1'b1;
           opened[slot] = desc;
+          open_error[slot] = 1'b0;
+          data_error[slot] = 1'b0;
           beats[slot] = 0;
           words[slot].delete();
         end else if (desc.state == DESC_COMPLETE || desc.state == DESC_DROPPED) begin
@@ -108,6 +155,9 @@ module mbf_scoreboard
           record.slot = slot;
           record.cycle = write.cycle;
           record.had_in_progress = open_line.exists(slot) && open_line[slot];
+          record.desc_error = 1'b0;
+          record.open_error = open_error.exists(slot) && open_error[slot];
+          record.data_error = data_error.exists(slot) && data_error[slot];
           record.beats = (record.had_in_progress && beats.exists(slot)) ? beats[slot] : 0;
           if (record.had_in_progress) begin
             int unsigned limit;
@@ -119,6 +169,7 @@ module mbf_scoreboard
           end
           lines.push_back(record);
           open_line[slot] = 1'b0;
+          open_error[slot] = 1'b0;
         end else begin
           fail($sformatf("descriptor with state %0d at 0x%08h", desc.state, write.addr));
         end
@@ -530,6 +581,367 @@ module mbf_scoreboard
     end
     $fclose(handle);
     if (compared == 0) fail($sformatf("expected file %s holds no line", name));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Random scans
+  // --------------------------------------------------------------------------
+  // The generator gives every trigger and the descriptors that the bit-true
+  // model expects, each tagged with its trigger. A BUSY descriptor takes the
+  // run of triggers after the one of the descriptor before it, which must be
+  // triggers of a storm, and their expected descriptors go.
+  typedef struct {
+    longint sample;
+    bit     storm;
+    int     index;
+    bit     line;
+    int     length;
+    bit     rejected;
+  } scan_trigger_t;
+
+  typedef struct {
+    int          trigger;
+    int          state;
+    drop_cause_e cause;
+    int          samples;
+    int          words;
+    int          overrange;
+    int          members;
+    int          beams;
+    bit          tap;
+    int          index;
+    bit          grouped;
+    logic [31:0] lanes[$];
+  } model_line_t;
+
+  scan_trigger_t scan_triggers [$];
+  model_line_t   model_lines   [$];
+  bit            bus_stress = 1'b0;
+
+  // Outcome counts of the last check, for the cover points
+  int            seen_causes   [int];
+  int            busy_runs = 0;
+  int            desc_errors = 0;
+  int            axi_marked = 0;
+  int            early_lines = 0;
+  int            group_sizes   [int];
+  int            decimations   [int];
+  bit            tap_slot_seen [NUM_TAP_CHANNELS];
+  logic [31:0]   found_events = '0;
+  int            last_checked_trigger = -1;
+  int            found_complete = 0;
+  int            found_dropped = 0;
+
+  function automatic void load_model(string name);
+    int handle = $fopen(name, "r");
+    model_line_t m;
+    int trigger, state, cause, samples, words, overrange, members, beams, tap, index, grouped;
+    model_lines.delete();
+    if (handle == 0) begin
+      fail($sformatf("cannot open %s", name));
+      return;
+    end
+    while ($fscanf(handle, " D %d %d %d %d %d %d %d %d %d %d %d", trigger, state, cause, samples,
+                   words, overrange, members, beams, tap, index, grouped) == 11) begin
+      m.trigger = trigger;
+      m.state = state;
+      m.cause = drop_cause_e'(cause);
+      m.samples = samples;
+      m.words = words;
+      m.overrange = overrange;
+      m.members = members;
+      m.beams = beams;
+      m.tap = tap[0];
+      m.index = index;
+      m.grouped = grouped[0];
+      m.lanes.delete();
+      for (int k = 0; k < samples * words; k++) begin
+        logic [31:0] value;
+        void'($fscanf(handle, "%h", value));
+        m.lanes.push_back(value);
+      end
+      model_lines.push_back(m);
+    end
+    $fclose(handle);
+    if (model_lines.size() == 0) fail($sformatf("%s holds no descriptor", name));
+  endfunction
+
+  // Firing-interval rule over the triggers taken as lines
+  function automatic void early_triggers(ref bit early[$]);
+    longint last_sample = 0;
+    int     last_length = -1;
+    early.delete();
+    foreach (scan_triggers[t]) begin
+      bit is_early = 1'b0;
+      if (scan_triggers[t].line && !scan_triggers[t].rejected) begin
+        longint legal = longint'(last_length + 16);
+        if (legal < 144) legal = 144;
+        is_early = last_length >= 0 && scan_triggers[t].sample - last_sample < legal;
+        last_sample = scan_triggers[t].sample;
+        last_length = (scan_triggers[t].length == 0) ? 1 : scan_triggers[t].length;
+      end
+      early.push_back(is_early);
+    end
+  endfunction
+
+  function automatic void check_scan(bit truncated, longint offset_guess, int first_line = 0);
+    int     next = 0;
+    int     last_trigger = -1;
+    longint offset = 0;
+    bit     offset_known = 1'b0;
+    int     matched[$];
+    bit     early[$];
+
+    seen_causes.delete();
+    group_sizes.delete();
+    decimations.delete();
+    busy_runs = 0;
+    desc_errors = 0;
+    axi_marked = 0;
+    early_lines = 0;
+    found_events = '0;
+    found_complete = 0;
+    found_dropped = 0;
+    foreach (scan_triggers[t]) scan_triggers[t].rejected = 1'b0;
+
+    for (int n = first_line; n < lines.size(); n++) begin
+      line_record_t record = lines[n];
+      model_line_t  want;
+      drop_cause_e  cause;
+      check_invariants(n, first_line);
+      if (record.desc.state == DESC_COMPLETE) begin
+        found_complete++;
+        found_events[EVENT_LINE_DONE] = 1'b1;
+      end else begin
+        found_dropped++;
+        found_events[event_bit(record.desc.cause)] = 1'b1;
+        seen_causes[int'(record.desc.cause)] = 1;
+      end
+      if (record.desc_error) begin
+        desc_errors++;
+        found_events[EVENT_DESC_ERROR] = 1'b1;
+      end
+      if (record.desc.flags[1]) found_events[EVENT_OVERRANGE] = 1'b1;
+      if (record.desc.flags[2]) found_events[EVENT_COMPOUND_SATURATED] = 1'b1;
+      if (record.desc.flags[3]) found_events[EVENT_FILTER_SATURATED] = 1'b1;
+      matched.push_back(-1);
+
+      // BUSY run
+      if (is_busy(record.desc)) begin
+        int rejects = int'(record.desc.overrange_count);
+        int first = last_trigger + 1;
+        busy_runs++;
+        if (n == first_line || is_busy(lines[n-1].desc)) begin
+          fail($sformatf("line %0d: BUSY descriptor not after a line or token", n));
+        end
+        if (rejects == 0 || first + rejects > scan_triggers.size()) begin
+          fail($sformatf("line %0d: BUSY run of %0d after trigger %0d", n, rejects, last_trigger));
+          continue;
+        end
+        for (int t = first; t < first + rejects; t++) begin
+          if (!scan_triggers[t].storm) begin
+            fail($sformatf("line %0d: BUSY run of %0d takes trigger %0d outside a storm", n,
+                           rejects, t));
+          end
+          scan_triggers[t].rejected = 1'b1;
+        end
+        if (offset_known && longint'(record.desc.timestamp) != scan_triggers[first].sample +
+            offset) begin
+          fail($sformatf("line %0d: BUSY timestamp %0d, first rejected trigger at %0d", n,
+                         record.desc.timestamp, scan_triggers[first].sample + offset));
+        end
+        if (int'(record.desc.index) != scan_triggers[first].index) begin
+          fail($sformatf("line %0d: BUSY index %0d, expected %0d", n, record.desc.index,
+                         scan_triggers[first].index));
+        end
+        if (record.had_in_progress || record.desc.sample_count != 0 || record.desc.beams != 1 ||
+            record.desc.members != 1) begin
+          fail($sformatf("line %0d: BUSY descriptor %s", n, descriptor_text(record.desc)));
+        end
+        while (next < model_lines.size() && model_lines[next].trigger < first + rejects) begin
+          if (model_lines[next].trigger < first) begin
+            fail($sformatf("line %0d: expected descriptor of trigger %0d is missing", n,
+                           model_lines[next].trigger));
+          end
+          next++;
+        end
+        last_trigger = first + rejects - 1;
+        continue;
+      end
+
+      // Expected descriptor by the trigger's timestamp, so that one missing
+      // or extra descriptor does not shift the rest
+      begin
+        int found = -1;
+        for (int m = next; m < model_lines.size() && found < 0; m++) begin
+          longint step = longint'(record.desc.timestamp) -
+              (scan_triggers[model_lines[m].trigger].sample + (offset_known ? offset :
+                                                               offset_guess));
+          if (step == 0 || (!offset_known && step >= -3 && step <= 3)) found = m;
+        end
+        if (found < 0) begin
+          fail($sformatf("line %0d: descriptor with no expected line (%s)", n,
+                         descriptor_text(record.desc)));
+          continue;
+        end
+        for (int m = next; m < found; m++) begin
+          fail($sformatf("line %0d: expected descriptor of trigger %0d (cause %s) is missing", n,
+                         model_lines[m].trigger, model_lines[m].cause.name()));
+        end
+        want = model_lines[found];
+        matched[$] = found;
+        next = found + 1;
+        last_trigger = want.trigger;
+        if (!offset_known) begin
+          offset = longint'(record.desc.timestamp) - scan_triggers[want.trigger].sample;
+          offset_known = 1'b1;
+        end
+      end
+      if (int'(record.desc.index) != want.index) begin
+        fail($sformatf("line %0d: table index %0d, expected %0d (trigger %0d)", n,
+                       record.desc.index, want.index, want.trigger));
+      end
+
+      // Outcome, with the bus errors that the log shows on this line
+      cause = drop_cause_e'((want.state == DESC_COMPLETE) ? DROP_NONE : want.cause);
+      if (record.open_error || record.data_error) axi_marked++;
+      if (record.open_error && record.beats != 0) begin
+        fail($sformatf("line %0d: data after an in-progress descriptor error", n));
+      end
+      if (!outcome_allowed(record, want)) begin
+        fail($sformatf("line %0d (trigger %0d): %s, model %s %s%s", n, want.trigger,
+                       descriptor_text(record.desc), (want.state == DESC_COMPLETE) ?
+                       "complete" : "dropped", cause.name(),
+                       (record.open_error || record.data_error) ? " with an AXI error" : ""));
+        continue;
+      end
+      if (want.grouped && record.desc.members != want.members) begin
+        fail($sformatf("line %0d: %0d members, expected %0d", n, record.desc.members,
+                       want.members));
+      end
+      if (record.desc.state != DESC_COMPLETE) continue;
+      if (!want.tap) group_sizes[want.members] = 1;
+
+      // Whole line, word for word
+      if (record.desc.out_mode != (want.tap ? OUT_TAP : OUT_BEAM) ||
+          (!want.tap && record.desc.beams != want.beams)) begin
+        fail($sformatf("line %0d: mode %0d with %0d beams, expected %0d with %0d", n,
+                       record.desc.out_mode, record.desc.beams, want.tap, want.beams));
+      end
+      if (int'(record.desc.sample_count) != want.samples) begin
+        fail($sformatf("line %0d: %0d samples, expected %0d", n, record.desc.sample_count,
+                       want.samples));
+        continue;
+      end
+      if (record.beats != line_beats(want.tap ? OUT_TAP : OUT_BEAM, want.beams, want.samples))
+      begin
+        fail($sformatf("line %0d: %0d data beats for %0d samples", n, record.beats, want.samples));
+      end
+      if (!want.grouped && int'(record.desc.overrange_count) != want.overrange) begin
+        fail($sformatf("line %0d: overrange count %0d, expected %0d", n,
+                       record.desc.overrange_count, want.overrange));
+      end
+      if (!want.grouped && record.desc.flags[1] != (want.overrange != 0)) begin
+        fail($sformatf("line %0d: overrange flag %0b with count %0d", n, record.desc.flags[1],
+                       want.overrange));
+      end
+      for (int k = 0; k < want.lanes.size(); k++) begin
+        if (k >= record.words.size() || record.words[k] !== want.lanes[k]) begin
+          fail($sformatf(
+               "line %0d (trigger %0d) sample %0d lane %0d: 0x%08h, model 0x%08h (%0d beats)", n,
+               want.trigger, k / want.words, k % want.words,
+               (k < record.words.size()) ? record.words[k] : 'x, want.lanes[k], record.beats));
+          break;
+        end
+      end
+    end
+
+    last_checked_trigger = last_trigger;
+
+    // Descriptors still owed
+    if (!truncated) begin
+      for (; next < model_lines.size(); next++) begin
+        fail($sformatf("expected descriptor of trigger %0d (state %0d cause %0d) never written",
+                       model_lines[next].trigger, model_lines[next].state,
+                       model_lines[next].cause));
+      end
+    end
+
+    // Early flags of lines that stand alone
+    early_triggers(early);
+    foreach (early[t]) if (early[t] && t <= last_trigger) found_events[EVENT_EARLY_TRIGGER] = 1'b1;
+    for (int n = first_line; n < lines.size(); n++) begin
+      int m = matched[n-first_line];
+      if (m < 0 || model_lines[m].grouped || !scan_triggers[model_lines[m].trigger].line) continue;
+      if (early[model_lines[m].trigger]) early_lines++;
+      if (lines[n].desc.flags[0] != early[model_lines[m].trigger]) begin
+        fail($sformatf("line %0d (trigger %0d): early flag %0b, expected %0b", n,
+                       model_lines[m].trigger, lines[n].desc.flags[0],
+                       early[model_lines[m].trigger]));
+      end
+    end
+  endfunction
+
+  // A bus error on the line turns a complete line into an AXI drop and may
+  // come before an upstream cause. Under heavy backpressure a full FIFO may
+  // drop any line that would be complete.
+  function automatic bit outcome_allowed(line_record_t record, model_line_t want);
+    bit axi = record.open_error || record.data_error;
+    if (record.desc.state == DESC_COMPLETE) return want.state == DESC_COMPLETE && !axi;
+    if (record.desc.state != DESC_DROPPED) return 1'b0;
+    if (record.open_error) return record.desc.cause == DROP_AXI;
+    if (axi && record.desc.cause == DROP_AXI) return 1'b1;
+    if (bus_stress && want.state == DESC_COMPLETE && record.desc.cause == DROP_OVERFLOW)
+      return 1'b1;
+    return want.state == DESC_DROPPED && record.desc.cause == want.cause;
+  endfunction
+
+  // Order, slot and whole-descriptor rules of one record
+  function automatic void check_invariants(int n, int first_line);
+    line_record_t record = lines[n];
+    int unsigned  expected_slot = (n - first_line) % slot_count;
+    if (n > first_line && record.desc.seq != desc_seq_t'(lines[n-1].desc.seq + 1)) begin
+      fail($sformatf("line %0d: sequence %0d follows %0d", n, record.desc.seq, lines[n-1].desc.seq
+           ));
+    end
+    if (n == first_line && record.desc.seq != 0) begin
+      fail($sformatf("first descriptor has sequence %0d", record.desc.seq));
+    end
+    if (record.slot != expected_slot) begin
+      fail($sformatf("line %0d: descriptor in slot %0d, expected %0d", n, record.slot,
+                     expected_slot));
+    end
+    if (record.desc.state == DESC_COMPLETE && !record.had_in_progress) begin
+      fail($sformatf("line %0d: complete without an in-progress descriptor", n));
+    end
+    if (record.desc.state == DESC_DROPPED && record.desc.cause == DROP_NONE) begin
+      fail($sformatf("line %0d: dropped with no cause", n));
+    end
+    if (record.desc.state == DESC_COMPLETE && record.desc.cause != DROP_NONE) begin
+      fail($sformatf("line %0d: complete with cause %s", n, record.desc.cause.name()));
+    end
+    if (record.desc.state != DESC_COMPLETE && record.desc.state != DESC_DROPPED) begin
+      fail($sformatf("line %0d: final descriptor in state %0d", n, record.desc.state));
+    end
+    if (record.desc.reserved != '0) fail($sformatf("line %0d: reserved bits set", n));
+    if (record.had_in_progress && (record.opening.seq != record.desc.seq ||
+                                   record.opening.index != record.desc.index ||
+                                   record.opening.timestamp != record.desc.timestamp ||
+                                   record.opening.beams != record.desc.beams ||
+                                   record.opening.out_mode != record.desc.out_mode ||
+                                   record.opening.members != record.desc.members ||
+                                   record.opening.sample_count != 0 ||
+                                   record.opening.flags != 0)) begin
+      fail($sformatf("line %0d: in-progress %s differs from final %s", n,
+                     descriptor_text(record.opening), descriptor_text(record.desc)));
+    end
+    if (!record.had_in_progress && record.beats != 0) begin
+      fail($sformatf("line %0d: data without an in-progress descriptor", n));
+    end
+    if (record.had_in_progress && record.desc.state == DESC_DROPPED &&
+        record.beats > line_beats(record.desc.out_mode, record.desc.beams, 65535)) begin
+      fail($sformatf("line %0d: %0d beats under a drop", n, record.beats));
+    end
   endfunction
 
   // --------------------------------------------------------------------------
