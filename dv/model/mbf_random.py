@@ -1,0 +1,1137 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mbf_random.py : constrained-random scans and their expected descriptors
+# ============================================================================
+
+import argparse
+import json
+import math
+import os
+import sys
+from dataclasses import dataclass, field, replace
+
+import numpy as np
+
+import mbf_bitmodel as bm
+
+# ----------------------------------------------------------------------------
+# Settings
+# ----------------------------------------------------------------------------
+
+SAMPLE_RATE    = 64e6
+COORD_LSB      = 1e-6 / 64
+ELEMENTS       = 192
+RING_BASE      = 0x10000000
+DESC_BASE      = 0x0F000000
+RING_SAMPLES   = 2048
+RING_MARGIN    = 400          # samples of the ring kept free of backlog
+MIN_INTERVAL   = 144          # firing interval floor, cycles
+SWITCH         = 16           # line switch allowance, cycles
+SETUP          = 140          # trigger to first output sample, cycles
+APB_SPACING    = 6            # samples between posted table writes
+DROP_OTHER     = -1
+EVENT_ORDER    = {"X": 0, "E": 1, "G": 2, "W": 3, "R": 4, "S": 5, "T": 6}
+PROBES         = ("linear", "convex", "phased")
+TX_KINDS       = ("focused", "plane", "diverging")
+
+REG_ID         = 0x000
+REG_FEATURES   = 0x004
+REG_STATUS     = 0x00C
+REG_EVENTS     = 0x010
+REG_IRQ_ENABLE = 0x014
+REG_IRQ_PENDING = 0x018
+REG_BANKS      = 0x024
+REG_LINE_COUNT = 0x050
+REG_DROP_COUNT = 0x054
+REG_SAMPLE_COUNT = 0x058
+ID_VALUE       = 0x4D424601
+FEATURES_VALUE = 0x0704C040
+
+
+def sample_units(metres, sound_speed):
+    return metres * SAMPLE_RATE / sound_speed
+
+
+# ----------------------------------------------------------------------------
+# Probe and tables
+# ----------------------------------------------------------------------------
+
+@dataclass
+class Probe:
+    kind: str
+    pitch: float
+    radius: float
+    sound_speed: float
+    positions: np.ndarray            # (192, 2) metres
+    normals: np.ndarray              # (192, 2) sin, cos
+
+    def codes(self):
+        return np.rint(self.positions / COORD_LSB).astype(np.int64)
+
+
+def draw_probe(rng, kind):
+    sound_speed = float(rng.uniform(1400.0, 1650.0))
+    offset = np.arange(ELEMENTS) - (ELEMENTS - 1) / 2
+    radius = 0.0
+    if kind == "linear":
+        pitch = float(rng.uniform(0.15e-3, 0.3e-3))
+    elif kind == "phased":
+        pitch = float(rng.uniform(0.08e-3, 0.15e-3))
+    else:
+        pitch = float(rng.uniform(0.2e-3, 0.4e-3))
+        radius = float(rng.uniform(30e-3, 70e-3))
+    if kind == "convex":
+        angle = offset * pitch / radius
+        positions = np.stack([radius * np.sin(angle), radius * (np.cos(angle) - 1.0)], axis=-1)
+        normals = np.stack([np.sin(angle), np.cos(angle)], axis=-1)
+    else:
+        positions = np.stack([offset * pitch, np.zeros(ELEMENTS)], axis=-1)
+        normals = np.tile([0.0, 1.0], (ELEMENTS, 1))
+    return Probe(kind, pitch, radius, sound_speed, positions, normals)
+
+
+def draw_window(rng):
+    position = (np.arange(128) + 0.5) / 128
+    shape = rng.choice(["rect", "hann", "hamming", "ramp", "random"])
+    if shape == "rect":
+        values = np.ones(128)
+    elif shape == "hann":
+        values = 0.5 + 0.5 * np.cos(np.pi * position)
+    elif shape == "hamming":
+        values = 0.54 + 0.46 * np.cos(np.pi * position)
+    elif shape == "ramp":
+        values = 1.0 - position
+    else:
+        values = rng.random(128)
+    return np.rint(4095 * values).astype(np.int64), str(shape)
+
+
+def draw_fir(rng):
+    taps = int(rng.integers(1, 33))
+    cutoff = float(rng.uniform(0.05, 0.5))
+    n = np.arange(taps) - (taps - 1) / 2
+    kernel = np.sinc(2 * cutoff * n) * np.hamming(taps) if taps > 1 else np.ones(1)
+    scale = float(rng.choice([0.5, 1.0, 1.0, 1.5, 3.0]))
+    kernel = kernel / kernel.sum() * 65536 * scale
+    fir = np.zeros(bm.FIR_TAPS, dtype=np.int64)
+    fir[:taps] = np.clip(np.rint(kernel), -(1 << 17), (1 << 17) - 1)
+    return fir
+
+
+def draw_gain(rng):
+    kind = rng.choice(["flat", "ramp", "random"])
+    if kind == "flat":
+        gain = np.full(bm.GAIN_ENTRIES, int(rng.integers(2048, 8192)))
+    elif kind == "ramp":
+        gain = np.linspace(int(rng.integers(1024, 4096)), int(rng.integers(4096, 16384)),
+                           bm.GAIN_ENTRIES)
+    else:
+        gain = rng.integers(0, 1 << 14, bm.GAIN_ENTRIES)
+    return np.rint(gain).astype(np.int64), int(rng.integers(0, 9))
+
+
+def draw_nco(rng):
+    profiles = []
+    for _ in range(bm.NCO_PROFILES):
+        count = int(rng.integers(1, bm.NCO_SEGMENTS + 1))
+        starts = np.sort(rng.choice(np.arange(1, 12000), count - 1, replace=False))
+        starts = [int(rng.integers(0, 200))] + [int(s) + 200 for s in starts]
+        segments = []
+        for start in starts:
+            freq = int(rng.uniform(1.5e6, 12e6) / SAMPLE_RATE * (1 << 24))
+            slope = int(rng.integers(-3000, 3000))
+            segments.append((start, freq, slope))
+        # A falling start ends the profile; keep a stale segment after it.
+        if count < bm.NCO_SEGMENTS and rng.random() < 0.5:
+            segments.append((0, int(rng.integers(0, 1 << 24)), 0))
+        profiles.append(segments)
+    return profiles
+
+
+def draw_tables(rng, probe):
+    sigma = int(round(COORD_LSB * SAMPLE_RATE / probe.sound_speed * 2.0 ** 36))
+    dead = rng.random(ELEMENTS) < float(rng.choice([0.0, 0.02, 0.08]))
+    window, shape = draw_window(rng)
+    gain, gain_shift = draw_gain(rng)
+    normals = np.rint(probe.normals * (1 << 14)).astype(np.int64)
+    normals = np.clip(normals, -(1 << 15), (1 << 15) - 1)
+    tables = bm.Tables(geometry=probe.codes(), dead=dead, sigma=sigma, window=window,
+                       fir=draw_fir(rng), gain=gain, nco=draw_nco(rng), gain_shift=gain_shift,
+                       normals=normals)
+    return tables, shape
+
+
+# ----------------------------------------------------------------------------
+# Line entries
+# ----------------------------------------------------------------------------
+
+def direction(angle):
+    return int(round(math.sin(angle) * (1 << 23))), int(round(math.cos(angle) * (1 << 23)))
+
+
+def beam_origin(probe, rng, centre):
+    """Origin and local normal angle near a fractional element index."""
+    index = float(np.clip(centre + rng.uniform(-4, 4), 0, ELEMENTS - 1))
+    low = int(index)
+    high = min(low + 1, ELEMENTS - 1)
+    part = index - low
+    point = probe.positions[low] * (1 - part) + probe.positions[high] * part
+    normal = probe.normals[low] * (1 - part) + probe.normals[high] * part
+    return point, math.atan2(normal[0], normal[1])
+
+
+def draw_length(rng, decimation, long_line):
+    if long_line:
+        return int(rng.integers(12000, 20001))
+    kind = rng.random()
+    if kind < 0.08:
+        return int(rng.integers(1, 8))
+    if kind < 0.6:
+        return int(rng.integers(16, 600))
+    return int(rng.integers(600, 3000))
+
+
+@dataclass
+class Spec:
+    """One line-table entry with what the generator knows about it."""
+    entry: bm.LineEntry
+    kind: str                        # beam, tap, storm
+    config_error: bool = False
+
+
+def draw_beam_entry(rng, probe, tables, tx_kind, long_line=False, shared=None):
+    """Focused, plane or diverging beam line inside the valid ranges."""
+    speed = probe.sound_speed
+    scale = SAMPLE_RATE / speed
+    beams_count = int(rng.integers(1, 5))
+    decimation = int(rng.choice([1, 1, 2, 3, 4, 5, 8, 11, 16]))
+    if decimation == 1 and beams_count > 2:
+        beams_count = int(rng.integers(1, 3))
+    length = draw_length(rng, decimation, long_line)
+    if shared is not None:
+        beams_count, decimation, length = shared["beams"], shared["decimation"], shared["length"]
+
+    centre = float(rng.uniform(24, ELEMENTS - 25))
+    aperture_start = int(np.clip(round(centre - 31.5 + rng.uniform(-8, 8)), 0, ELEMENTS - 64))
+    if rng.random() < 0.15:
+        aperture_start = int(rng.choice([0, ELEMENTS - 64]))
+    limit = math.radians(45.0)
+    steer = float(rng.uniform(-limit, limit)) if probe.kind != "linear" or rng.random() < 0.5 \
+        else float(rng.uniform(-0.3, 0.3))
+    spread = float(rng.uniform(0.0, 1.5)) * probe.pitch
+    origin, normal_angle = beam_origin(probe, rng, centre)
+
+    beams = []
+    thetas = []
+    for b in range(bm.BEAMS):
+        slot = min(b, beams_count - 1)
+        offset = (slot - (beams_count - 1) / 2) * spread
+        if probe.kind == "convex":
+            theta = float(np.clip(normal_angle + steer, -limit, limit))
+            tangent = np.array([math.cos(normal_angle), -math.sin(normal_angle)])
+            point = origin + offset * tangent
+            tilt = 0.0
+        else:
+            tilt = float(rng.uniform(-0.02, 0.02)) * slot
+            theta = float(np.clip(steer + tilt, -limit, limit))
+            point = origin + np.array([offset, 0.0])
+        ox, oz = (int(v) for v in np.rint(point / COORD_LSB))
+        ux, uz = direction(theta)
+        profile = int(rng.integers(0, bm.NCO_PROFILES))
+        beams.append(bm.BeamEntry(ox, oz, ux, uz, profile))
+        thetas.append(theta)
+    thetas = thetas[:beams_count]
+
+    depth = float(rng.uniform(2e-3, 30e-3)) if rng.random() < 0.8 else 2e-3
+    start_sample = int(round(2 * depth * scale))
+    entry = bm.LineEntry(
+        beams=beams, beams_minus_one=beams_count - 1, start_sample=start_sample,
+        depth_step=0x2000, length=length, decimation=decimation,
+        f_number=int(rng.integers(8, 64)), aperture_start=aperture_start, tx_model=tx_kind,
+        accept_cos=int(rng.choice([0, 0, int(rng.integers(0, 3500))])))
+
+    elements = bm.channel_elements(aperture_start)
+    element_pos = probe.positions[elements] * scale
+    if tx_kind == "focused":
+        entry.tx_offset = int(rng.integers(-64, 64)) if rng.random() < 0.3 else 0
+        entry.tx_offset = max(entry.tx_offset, 0)
+    elif tx_kind == "plane":
+        alpha = float(np.clip(steer + rng.uniform(-0.2, 0.2), -limit, limit))
+        entry.tx_direction = direction(alpha)
+        a = np.array([math.sin(alpha), math.cos(alpha)])
+        lead = max(0.0, -float(np.min(element_pos @ a)))
+        entry.tx_offset = int(math.ceil((lead + 2) * 256))
+        fastest = max(1.0 + math.cos(alpha - t) for t in thetas)
+        entry.depth_step = min(int(math.ceil((1 << 14) / fastest)), 0x3FFF)
+    else:
+        source = np.array([rng.uniform(-10e-3, 10e-3), -rng.uniform(5e-3, 40e-3)])
+        entry.tx_source = tuple(int(v) for v in np.rint(source / COORD_LSB))
+        nearest = float(np.min(np.hypot(*(element_pos - source * scale).T)))
+        entry.tx_offset = -int(math.floor((nearest - 2) * 256))
+    if shared is not None:
+        entry.depth_step = shared["depth_step"]
+    if rng.random() < 0.1:
+        entry.depth_step = int(rng.integers(entry.depth_step, 0x4000))
+    return entry
+
+
+def draw_tap_entry(rng):
+    entry = bm.LineEntry(
+        beams=[bm.BeamEntry(0, 0, 0, 1 << 23)] * bm.BEAMS, beams_minus_one=0,
+        start_sample=int(rng.integers(0, 400)), depth_step=0x2000,
+        length=int(rng.integers(1, 1500)), decimation=1, f_number=16, aperture_start=0,
+        tap=True, tap_channels=tuple(int(c) for c in rng.integers(0, 64, 4)))
+    return entry
+
+
+def draw_storm_entry(rng, probe):
+    entry = draw_beam_entry(rng, probe, None, "focused")
+    entry.length = int(rng.integers(1, 40))
+    entry.beams_minus_one = 0
+    entry.decimation = int(rng.integers(1, 5))
+    entry.start_sample = int(rng.integers(100, 300))
+    return entry
+
+
+def config_fault(rng, entry):
+    """Entry that fails one configuration check of word 0."""
+    fault = rng.choice(["invalid", "reserved", "length", "beams", "step"])
+    entry = replace(entry)
+    if fault == "invalid":
+        entry.valid = False
+    elif fault == "reserved":
+        entry.tx_model = "reserved"
+    elif fault == "length":
+        entry.length = 0
+    elif fault == "beams":
+        entry.decimation, entry.beams_minus_one, entry.tap = 1, 3, False
+    else:
+        entry.depth_step, entry.tap = int(rng.integers(0, 0x2000)), False
+    return entry, str(fault)
+
+
+# ----------------------------------------------------------------------------
+# Frame
+# ----------------------------------------------------------------------------
+
+def draw_frame(rng, probe, tables, options):
+    """Line-table entries of one frame with their kinds."""
+    specs = []
+    kinds = options["tx_kinds"]
+    target = int(rng.integers(10, 22))
+    long_left = options["long_lines"]
+    while len(specs) < target:
+        roll = rng.random()
+        tx_kind = str(rng.choice(kinds))
+        if roll < 0.18:
+            size = int(rng.choice([2, 3, 4, 16] if options["big_group"] else [2, 3, 4]))
+            options["big_group"] = options["big_group"] and size != 16
+            first = draw_beam_entry(rng, probe, tables, tx_kind)
+            if size == 16:
+                first.length = int(rng.integers(16, 200))
+            shared = dict(beams=first.beams_minus_one + 1, decimation=first.decimation,
+                          length=first.length, depth_step=first.depth_step)
+            weight = max(1, min(255, int(round(128 / size * rng.uniform(0.8, 1.25)))))
+            members = []
+            for member in range(size):
+                entry = first if member == 0 else draw_beam_entry(
+                    rng, probe, tables, str(rng.choice(kinds)), shared=shared)
+                entry.comp_members_minus_one = size - 1
+                entry.comp_member = member
+                entry.comp_weight = weight
+                members.append(entry)
+            # Members share the step of the one whose delay runs fastest
+            step = min(e.depth_step for e in members)
+            for entry in members:
+                entry.depth_step = step
+                specs.append(Spec(entry, "group"))
+        elif roll < 0.28:
+            specs.append(Spec(draw_tap_entry(rng), "tap"))
+        elif roll < 0.34 and options["storms"] > 0:
+            options["storms"] -= 1
+            for _ in range(int(rng.integers(8, 14))):
+                specs.append(Spec(draw_storm_entry(rng, probe), "storm"))
+        else:
+            specs.append(Spec(draw_beam_entry(rng, probe, tables, tx_kind, long_left > 0),
+                              "beam"))
+            long_left -= 1
+    if options["storms"] > 0:
+        starts = [i for i, spec in enumerate(specs) if spec.entry.comp_member == 0]
+        at = int(rng.choice(starts))
+        storm = [Spec(draw_storm_entry(rng, probe), "storm") for _ in range(int(rng.integers(8, 14)))]
+        specs[at:at] = storm
+        options["storms"] -= 1
+    for _ in range(int(rng.integers(0, 3))):
+        position = int(rng.integers(1, len(specs)))
+        if specs[position].kind in ("beam", "tap"):
+            entry, fault = config_fault(rng, specs[position].entry)
+            specs[position] = Spec(entry, specs[position].kind, config_error=True)
+    for index, spec in enumerate(specs):
+        spec.entry.tx_desc = (index * 7 + options["desc_base"]) % 251
+    return specs[:bm.LINE_ENTRIES]
+
+
+# ----------------------------------------------------------------------------
+# Model of one scan
+# ----------------------------------------------------------------------------
+
+@dataclass
+class Expected:
+    trigger: int
+    state: int
+    cause: str
+    members: int = 1
+    beams: int = 1
+    tap: bool = False
+    index: int = 0
+    lanes: list = field(default_factory=list)
+    lanes_per_sample: int = 1
+    overrange: int = 0
+    samples: int = 0
+    grouped: bool = False
+
+
+def line_outcome(values, flags, timestamp, entry, tables, build):
+    """Model line with a DELAY drop for a fraction above the applied range too."""
+    result = bm.line(values, flags, timestamp, entry, tables, build.has_wave_tx,
+                     build.accept_cutoff)
+    if entry.tap:
+        return result
+    count = max(entry.length, 1)
+    zone = np.arange(count) // bm.ZONE
+    weights = bm.zone_weights(entry, tables, build.accept_cutoff)
+    active = (weights[zone] != 0) | (weights[zone + 1] != 0)
+    high = np.nonzero((active & (result.frac > bm.FRAC_MAX)).any(axis=(1, 2)))[0]
+    if len(high) and high[0] < result.cause_sample:
+        result.cause, result.cause_sample = bm.DROP_DELAY, int(high[0])
+    return result
+
+
+def walk_decision(position, descriptor, entry_at, frame, build):
+    zero = entry_at(0)
+
+    def following(i):
+        return 0 if i + 1 >= frame else i + 1
+
+    current = entry_at(position)
+    if position != 0 and descriptor == zero.tx_desc and current.tx_desc != zero.tx_desc:
+        cause = bm.DROP_CONFIG if bm.config_fails(zero, build) else bm.DROP_NONE
+        return 0, cause, following(0)
+    if descriptor != current.tx_desc:
+        cause = bm.DROP_SEQUENCE
+    elif position != 0 and current.tx_desc == zero.tx_desc:
+        cause = bm.DROP_CONFIG
+    elif bm.config_fails(current, build):
+        cause = bm.DROP_CONFIG
+    else:
+        cause = bm.DROP_NONE
+    return position, cause, following(position)
+
+
+def predict(block_of, values, flags, triggers, regs, build, gaps):
+    """Expected descriptors of a trigger list, with the trigger of each.
+
+    block_of(n) gives the Block whose active banks trigger n captures. A group
+    yields one descriptor at its last member, COMPOUND when a member was
+    dropped or stood in by a token, and a token counts as the member whose
+    entry it was decided on.
+    """
+    position = regs.walk_pos
+    out = []
+    decisions = []
+    group = None
+
+    def close(cause, trigger):
+        out.append(Expected(trigger, 3, cause, members=group["member"] + 1,
+                            index=group["index"], grouped=True))
+
+    for number, trig in enumerate(triggers):
+        block = block_of(number)
+        entry_at = block.entry
+        index, cause, position = walk_decision(position, trig["desc"], entry_at,
+                                               regs.frame_length, build)
+        entry = entry_at(index)
+        decisions.append(dict(index=index, cause=cause, length=entry.length,
+                              line=cause == bm.DROP_NONE))
+        size = entry.comp_members_minus_one + 1
+        member_entry = not entry.tap and size > 1 and build.has_compound
+        fits = (group is not None and member_entry and size == group["size"]
+                and entry.length == group["length"] and entry.decimation == group["decimation"]
+                and entry.comp_member == group["member"] + 1)
+        if group is not None and not fits:
+            close(bm.DROP_COMPOUND, number)
+            group = None
+
+        if cause != bm.DROP_NONE:
+            if member_entry and (group is not None or entry.comp_member == 0):
+                if group is None:
+                    group = dict(size=size, length=entry.length, decimation=entry.decimation,
+                                 iq=[], weights=[], dropped=False)
+                group.update(member=entry.comp_member, index=index, dropped=True)
+                if group["member"] == size - 1:
+                    close(bm.DROP_COMPOUND, number)
+                    group = None
+                continue
+            out.append(Expected(number, 3, cause, index=index))
+            continue
+
+        result = line_outcome(values, flags, trig["sample"], entry, block.tables(), build)
+        own = result.cause
+        if own != bm.DROP_NONE and not entry.tap and not member_entry:
+            # Words of the line before its cause that already pass the slot end
+            lanes = entry.beams_minus_one + 1
+            done = -(-(result.cause_sample + 1) // entry.decimation)
+            if 4 * lanes * done > regs.slot_stride:
+                own = bm.DROP_OVERFLOW
+        if number in gaps and own == bm.DROP_NONE:
+            own = bm.DROP_ADC
+        if member_entry:
+            if group is None:
+                group = dict(size=size, length=entry.length, decimation=entry.decimation,
+                             iq=[], weights=[], dropped=entry.comp_member != 0)
+            group.update(member=entry.comp_member, index=index)
+            group["dropped"] |= own != bm.DROP_NONE
+            group["iq"].append(result.iq)
+            group["weights"].append(entry.comp_weight)
+            if group["member"] < size - 1:
+                continue
+            if group["dropped"]:
+                close(bm.DROP_COMPOUND, number)
+            else:
+                iq, _ = bm.compound(group["iq"], group["weights"])
+                beams = entry.beams_minus_one + 1
+                out.append(Expected(number, 2, bm.DROP_NONE, members=size, beams=beams,
+                                    index=index, lanes=bm.beam_lanes(iq, beams),
+                                    lanes_per_sample=beams, samples=len(iq),
+                                    overrange=result.overrange, grouped=True))
+            group = None
+            continue
+
+        if own != bm.DROP_NONE:
+            out.append(Expected(number, 3, own, index=index, beams=entry.beams_minus_one + 1,
+                                tap=entry.tap))
+        elif entry.tap:
+            lanes = bm.tap_lanes(result.tap)
+            out.append(Expected(number, 2, bm.DROP_NONE, tap=True, index=index, lanes=lanes,
+                                lanes_per_sample=2, samples=len(lanes) // 2,
+                                overrange=result.overrange))
+        else:
+            beams = entry.beams_minus_one + 1
+            lanes = bm.beam_lanes(result.iq, beams)
+            out.append(Expected(number, 2, bm.DROP_NONE, beams=beams, index=index, lanes=lanes,
+                                lanes_per_sample=beams, samples=len(lanes) // beams,
+                                overrange=result.overrange))
+
+    for d in out:
+        if d.state == 2 and 4 * len(d.lanes) > regs.slot_stride:
+            d.state, d.cause, d.lanes, d.samples = 3, bm.DROP_OVERFLOW, [], 0
+    return out, decisions
+
+
+# ----------------------------------------------------------------------------
+# ADC stream
+# ----------------------------------------------------------------------------
+
+def pointer_span(entry, tables, build):
+    """Lowest and highest pointer at sample 0 and last pointer of a line."""
+    if entry.tap or not entry.valid or entry.length == 0:
+        return entry.start_sample, entry.start_sample, entry.start_sample + max(entry.length, 1)
+    try:
+        ptr, _ = bm.delay_engine(entry, tables, build.has_wave_tx)
+    except (ValueError, OverflowError):
+        return 0, entry.start_sample, entry.start_sample + entry.length
+    return int(ptr[0].min()), int(ptr[0].max()), int(ptr.max())
+
+
+def add_echoes(rng, codes, probe, entry, lane_of_channel, start, count):
+    """Point echoes along one beam of a line, with noise around them."""
+    scale = SAMPLE_RATE / probe.sound_speed
+    elements = bm.channel_elements(entry.aperture_start)
+    positions = probe.positions[elements] * scale
+    total = codes.shape[1]
+    frequency = float(rng.uniform(2e6, 10e6)) / SAMPLE_RATE
+    for _ in range(count):
+        beam = entry.beams[int(rng.integers(0, entry.beams_minus_one + 1))]
+        origin = np.array([beam.ox, beam.oz]) * COORD_LSB * scale
+        unit = np.array([beam.ux, beam.uz]) / float(1 << 23)
+        depth = (entry.start_sample + rng.uniform(0, max(entry.length, 1))) / 2
+        point = origin + depth * unit
+        delay = depth + np.hypot(*(positions - point).T)
+        amplitude = float(rng.uniform(300, 4000))
+        for channel in range(bm.CHANNELS):
+            centre = start + delay[channel]
+            first = int(centre) - 12
+            span = np.arange(max(first, 0), min(first + 25, total))
+            if len(span) == 0:
+                continue
+            tau = span - centre
+            wave = amplitude * np.exp(-0.5 * (tau / 4.0) ** 2) * np.cos(2 * np.pi * frequency * tau)
+            wave += rng.normal(0.0, 2.0, len(span))
+            lane = lane_of_channel[channel]
+            codes[lane, span] = np.clip(codes[lane, span] + np.rint(wave), -8192, 8191)
+
+
+def chunks(codes, flags, gap=64):
+    """Runs of samples holding data, split where the lanes stay idle."""
+    busy = np.nonzero((codes != 0).any(axis=0) | flags.any(axis=0))[0]
+    if len(busy) == 0:
+        return []
+    runs = []
+    first = last = int(busy[0])
+    for i in busy[1:]:
+        i = int(i)
+        if i - last > gap:
+            runs.append((first, last + 1))
+            first = i
+        last = i
+    runs.append((first, last + 1))
+    return runs
+
+
+def write_chunk(path, codes, flags):
+    words = (np.asarray(codes, dtype=np.int64) & 0x3FFF) | (np.asarray(flags, np.int64) << 14)
+    with open(path, "w") as handle:
+        for row in words.T:
+            handle.write(" ".join(f"{w:04x}" for w in row) + "\n")
+
+
+# ----------------------------------------------------------------------------
+# APB traffic during a scan
+# ----------------------------------------------------------------------------
+
+def table_read_checks(rng, block, bank_tables, count):
+    """Reads of written table words with their expected values."""
+    reads = []
+    memory = block.memory
+    addresses = [a for a in memory if bm.table_of(a) is not None]
+    for address in rng.choice(addresses, min(count, len(addresses)), replace=False):
+        address = int(address)
+        table, bank = bm.table_of(address)
+        value = memory[address]
+        offset = address - [bm.line_base, bm.geom_base, bm.apod_base, bm.filt_base][table](bank)
+        if table == 1 and offset >= 0x10 and (offset - 0x10) % 16 in (0, 4):
+            value = bm.signed(value & 0xFFFFFF, 24) & 0xFFFFFFFF
+        elif table == 1 and offset >= 0x10 and (offset - 0x10) % 16 == 12:
+            value &= 1
+        elif table == 3 and offset < 0x80:
+            value = bm.signed(value & 0x3FFFF, 18) & 0xFFFFFFFF
+        elif table == 3 and offset >= 0x200 and (offset - 0x200) % 16 == 8:
+            value = bm.signed(value & 0xFFFFFF, 24) & 0xFFFFFFFF
+        reads.append((address, value, 0xFFFFFFFF))
+    return reads
+
+
+def register_checks(regs, enable_value=1, irq_enable=0):
+    """Reads of every register with its value, or a mask on reserved bits."""
+    dead = sum(1 << c for c in range(bm.CHANNELS) if regs.dead_channels[c])
+    checks = [(REG_ID, ID_VALUE, 0xFFFFFFFF), (REG_FEATURES, FEATURES_VALUE, 0xFFFFFFFF),
+              (bm.REG_CTRL, enable_value, 0xFFFFFFFF), (REG_STATUS, 0, 0xFFFFFE08),
+              (REG_EVENTS, 0, 0xFFFC0000), (REG_IRQ_ENABLE, irq_enable, 0xFFFFFFFF),
+              (REG_IRQ_PENDING, 0, 0xFFFC0000), (bm.REG_SWAP, 0, 0xFFFFFF00),
+              (REG_BANKS, 0, 0xFFFF00F0),
+              (bm.REG_FRAME_LEN, regs.frame_length, 0xFFFFFFFF),
+              (bm.REG_WALK_POS, 0, 0xFFFFFF00),
+              (bm.REG_COND, (int(regs.hp_bypass) << 8) | regs.hp_shift, 0xFFFFFFFF),
+              (bm.REG_RING_BASE, regs.ring_base, 0xFFFFFFFF),
+              (bm.REG_SLOT_STRIDE, regs.slot_stride, 0xFFFFFFFF),
+              (bm.REG_SLOT_COUNT, regs.slot_count, 0xFFFFFFFF),
+              (bm.REG_DESC_BASE, regs.desc_base, 0xFFFFFFFF),
+              (REG_LINE_COUNT, 0, 0), (REG_DROP_COUNT, 0, 0), (REG_SAMPLE_COUNT, 0, 0),
+              (bm.REG_DEAD_LO, dead & 0xFFFFFFFF, 0xFFFFFFFF),
+              (bm.REG_DEAD_HI, dead >> 32, 0xFFFFFFFF)]
+    for w in range(bm.CHANNELS // 4):
+        value = sum(int(regs.lane_map[4 * w + j]) << (8 * j) for j in range(4))
+        checks.append((bm.REG_LANE_MAP + 4 * w, value, 0xFFFFFFFF))
+    return checks
+
+
+def refused_writes(rng, block):
+    """Writes that the block refuses while enabled, one of each case."""
+    active = block.active
+    writes = [(0x0001C, 0x1234), (0x00FFC, 1), (REG_ID, 0), (REG_STATUS, 0), (REG_BANKS, 0),
+              (REG_SAMPLE_COUNT, 5), (bm.REG_FRAME_LEN, 3), (bm.REG_WALK_POS, 1),
+              (bm.REG_RING_BASE, 0x100), (bm.REG_SLOT_COUNT, 2), (bm.REG_DEAD_LO, 1),
+              (bm.REG_LANE_MAP + 4 * int(rng.integers(0, 16)), 0),
+              (bm.line_base(active[0]) + 128 * int(rng.integers(0, 256)), 0),
+              (bm.geom_base(active[1]) + 0x10, 0), (bm.apod_base(active[2]), 0),
+              (bm.filt_base(active[3]) + 0x80, 0)]
+    return writes
+
+
+# ----------------------------------------------------------------------------
+# Phase of a scan
+# ----------------------------------------------------------------------------
+
+class Phase:
+    """Programming, events and expected descriptors from reset to the end."""
+
+    def __init__(self, rng, probe_kind, options, build, seed):
+        self.rng = rng
+        self.build = build
+        self.options = options
+        self.probe = draw_probe(rng, probe_kind)
+        self.tables = {}
+        self.tables[1], window_1 = draw_tables(rng, self.probe)
+        self.tables[0], window_0 = draw_tables(rng, self.probe)
+        self.summary = dict(probe=probe_kind, sound_speed=round(self.probe.sound_speed, 1),
+                            windows=[window_1, window_0])
+        self.events = []
+        self.triggers = []
+        self.gaps = set()
+
+    # Registers, tables and frame
+    def program(self):
+        rng = self.rng
+        self.specs = draw_frame(rng, self.probe, self.tables[1], self.options)
+        entries = [s.entry for s in self.specs]
+        dead = np.zeros(bm.CHANNELS, dtype=bool)
+        if rng.random() < 0.5:
+            dead[rng.choice(bm.CHANNELS, int(rng.integers(1, 6)), replace=False)] = True
+        lane_map = np.arange(bm.CHANNELS)
+        if rng.random() < 0.4:
+            lane_map = rng.permutation(bm.CHANNELS)
+        hp = rng.random() < 0.4
+        largest = max(mbf_slot_bytes(e) for e in entries)
+        stride = 256 * -(-largest // 256)
+        self.slot_end = False
+        if self.options["slot_end"]:
+            stride = max(256, stride - 256 * int(rng.integers(1, 4)))
+            self.slot_end = True
+        slots = int(rng.choice([3, 5, 8, 200]))
+        self.regs = bm.Registers(
+            hp_shift=int(rng.integers(2, 13)) if hp else 0, hp_bypass=not hp,
+            dead_channels=dead, lane_map=lane_map, frame_length=len(entries),
+            walk_pos=0, ring_base=RING_BASE, slot_stride=stride, slot_count=slots,
+            desc_base=DESC_BASE)
+        writes = bm.register_writes(self.regs)
+        writes += bm.table_writes(self.tables[1], 1)
+        for index, entry in enumerate(entries):
+            writes += bm.line_writes(entry, 1, index)
+        self.irq_enable = int(rng.integers(0, 1 << 18))
+        writes.append((REG_IRQ_ENABLE, self.irq_enable))
+        writes.append((bm.REG_SWAP, 0xF))
+        writes.append((bm.REG_CTRL, 1))
+        self.writes = writes
+        self.block_1 = bm.program(writes)
+        if self.block_1.refused:
+            raise RuntimeError(f"{len(self.block_1.refused)} programming writes refused")
+        self.summary.update(
+            entries=len(entries), hp_shift=self.regs.hp_shift if hp else None,
+            dead_channels=int(dead.sum()), lane_map="permuted" if lane_map[1] != 1 else "identity",
+            dead_elements=int(self.tables[1].dead.sum()), slots=slots, stride=stride,
+            slot_end=self.slot_end)
+
+    # Trigger times
+    def schedule(self, frames, first_sample):
+        rng = self.rng
+        specs = self.specs
+        tables = self.tables[1]
+        spans = [pointer_span(s.entry, tables, self.build) for s in specs]
+        time = first_sample
+        front_free = time
+        order = []
+        for frame in range(frames):
+            order += list(range(len(specs)))
+        skip = set()
+        if self.options["missed"]:
+            skip.add(int(rng.integers(len(order) - len(specs) // 3, len(order))))
+        foreign = set(int(i) for i in rng.choice(len(order), self.options["foreign"],
+                                                  replace=False))
+        early_budget = self.options["early"]
+        storm_spacing = int(rng.choice([1, 1, 2, 3, 5, 12]))
+        previous = None
+        starts = []
+        for number, index in enumerate(order):
+            if number in skip:
+                continue
+            spec = specs[index]
+            entry = spec.entry
+            descriptor = entry.tx_desc
+            if number in foreign:
+                descriptor = 251 + int(rng.integers(0, 5))
+            if previous is not None:
+                prev_spec, prev_time = previous
+                length = max(prev_spec.entry.length, 1)
+                legal = max(length + SWITCH, MIN_INTERVAL)
+                if prev_spec.kind == "storm" and spec.kind == "storm":
+                    interval = storm_spacing
+                else:
+                    interval = legal + int(rng.choice([0, 0, 5, 40, 300, 1500]))
+                    if early_budget > 0 and rng.random() < 0.2 and spec.kind != "storm":
+                        interval = max(1, legal - int(rng.integers(1, min(legal, 120))))
+                        early_budget -= 1
+                # Keep the backlog inside the ring and the firing queue, and
+                # leave storms time to drain
+                first_ptr, _, _ = spans[index]
+                lag_free = front_free - RING_SAMPLES + RING_MARGIN - first_ptr
+                interval = max(interval, lag_free - prev_time)
+                if spec.kind != "storm" and len(starts) >= 3:
+                    interval = max(interval, starts[-3] - prev_time)
+                if prev_spec.kind == "storm" and spec.kind != "storm":
+                    interval = max(interval, 600 * 16)
+                time = prev_time + interval
+            _, ready, last_ptr = spans[index]
+            start = max(front_free + SWITCH, time + SETUP, time + ready + 24)
+            starts.append(start)
+            front_free = max(start + max(entry.length, 1), time + last_ptr + 24)
+            self.triggers.append(dict(sample=time, desc=descriptor, entry=index,
+                                      storm=spec.kind == "storm"))
+            previous = (spec, time)
+        self.end = front_free + 2000
+
+    # ADC stream
+    def stream(self):
+        rng = self.rng
+        total = self.end + 64
+        codes = np.zeros((bm.CHANNELS, total), dtype=np.int64)
+        flags = np.zeros((bm.CHANNELS, total), dtype=bool)
+        lane_of_channel = np.asarray(self.regs.lane_map)
+        for trig in self.triggers:
+            spec = self.specs[trig["entry"]]
+            if spec.entry.tap or rng.random() < 0.3:
+                continue
+            add_echoes(rng, codes, self.probe, spec.entry, lane_of_channel, trig["sample"],
+                       int(rng.integers(1, 4)))
+        for _ in range(int(self.options["overrange"])):
+            trig = self.triggers[int(rng.integers(0, len(self.triggers)))]
+            first = trig["sample"] + int(rng.integers(0, 2000))
+            span = slice(first, min(first + int(rng.integers(5, 80)), total))
+            lanes = rng.choice(bm.CHANNELS, int(rng.integers(1, 12)), replace=False)
+            for lane in lanes:
+                codes[lane, span] = 8191 if rng.random() < 0.5 else -8192
+                flags[lane, span] = True
+        self.codes, self.flags = codes, flags
+
+    # ADC gaps in lines that stand alone at the front
+    def draw_gaps(self):
+        rng = self.rng
+        count = self.options["gaps"]
+        candidates = []
+        for number in range(1, len(self.triggers) - 1):
+            trig = self.triggers[number]
+            spec = self.specs[trig["entry"]]
+            before = self.triggers[number - 1]["sample"]
+            after = self.triggers[number + 1]["sample"]
+            _, _, last_ptr = pointer_span(spec.entry, self.tables[1], self.build)
+            if spec.kind == "beam" and not spec.config_error and trig["sample"] - before > 4000 \
+                    and after - trig["sample"] > 600 and trig["desc"] == spec.entry.tx_desc:
+                candidates.append(number)
+        for number in rng.permutation(candidates)[:count]:
+            self.gaps.add(int(number))
+            sample = self.triggers[number]["sample"] + int(rng.integers(3, 60))
+            self.events.append((sample, "G", [int(rng.integers(1, 6))]))
+
+    # APB traffic while the scan runs
+    def traffic(self, swaps):
+        rng = self.rng
+        samples = [t["sample"] for t in self.triggers]
+        first, last = samples[0], samples[-1]
+        block = self.block_1
+        self.swaps = []
+        if swaps:
+            self.draw_swaps()
+        # Writes to an active bank are refused only until the first swap request
+        refuse_end = min([s["sample"] for s in self.swaps] + [last])
+        checks = register_checks(self.regs, 1, self.irq_enable)
+        checks += table_read_checks(rng, block, self.tables, 60)
+        for address, value, mask in checks:
+            self.events.append((int(rng.integers(first, last + 1)), "R",
+                                [address, value, mask, 0]))
+        for address in (0x0001C, 0x00034, 0x00140, 0x0FFFC):
+            self.events.append((int(rng.integers(first, last + 1)), "R",
+                                [address, 0, 0xFFFFFFFF, 1]))
+        for address, data in refused_writes(rng, block):
+            self.events.append((int(rng.integers(first, refuse_end)), "W", [address, data, 1]))
+        self.events.append((int(rng.integers(first, last + 1)), "W",
+                            [REG_IRQ_ENABLE, self.irq_enable, 0]))
+        self.events.append((int(rng.integers(first, last + 1)), "W", [REG_EVENTS, 0, 0]))
+
+    def draw_swaps(self):
+        """Shadow-bank loads and swaps at line and frame boundaries."""
+        rng = self.rng
+        triggers = self.triggers
+        writes = bm.table_writes(self.tables[0], 0)
+        variant = []
+        for index, spec in enumerate(self.specs):
+            entry = replace(spec.entry)
+            if spec.kind in ("beam", "tap") and not spec.config_error and rng.random() < 0.5:
+                entry.length = max(1, entry.length // 2 + int(rng.integers(0, 8)))
+            variant.append(entry)
+            writes += bm.line_writes(entry, 0, index)
+        self.variant = variant
+
+        # Loads go out after the first trigger, the swaps in long intervals after them
+        start = triggers[0]["sample"] + 50
+        ready = start + APB_SPACING * len(writes) * 2 + 4000
+        candidates = [n for n in range(1, len(triggers))
+                      if triggers[n - 1]["sample"] > ready
+                      and triggers[n]["sample"] - triggers[n - 1]["sample"] > 1200
+                      and not triggers[n]["storm"] and not triggers[n - 1]["storm"]]
+        if not candidates:
+            return
+        for k, (address, data) in enumerate(writes):
+            self.events.append((start + APB_SPACING * k, "W", [address, data, 0]))
+        shadow = [bm.line_base, bm.geom_base, bm.apod_base, bm.filt_base]
+        tables = int(rng.integers(1, 16))
+        bank = 0
+        for order in range(2):
+            candidates = [n for n in candidates if not self.swaps or n > self.swaps[-1]["applied"]]
+            if not candidates:
+                break
+            n = int(rng.choice(candidates))
+            at_frame = bool(rng.random() < 0.5)
+            value = (tables << 4) if at_frame else tables
+            sample = (triggers[n - 1]["sample"] + triggers[n]["sample"]) // 2
+            self.events.append((sample, "S", [bm.REG_SWAP, value, 0]))
+            self.events.append((sample + 1, "S", [bm.REG_SWAP, tables, 1]))
+            table = int(np.nonzero([(tables >> t) & 1 for t in range(4)])[0][0])
+            self.events.append((sample + 2, "S", [shadow[table](bank) + 0x10 * (table == 1),
+                                                  0, 1]))
+            self.swaps.append(dict(after=n, tables=tables, at_frame=at_frame, sample=sample,
+                                   applied=len(triggers)))
+            self.swaps[-1]["applied"] = self.applied(len(self.swaps) - 1)
+            bank = 1
+
+    def applied(self, number):
+        """Trigger at which a swap takes effect, from a dry run of the walk."""
+        swap = self.swaps[number]
+        position = self.regs.walk_pos
+        block = bm.Block(memory=self.block_1.memory, registers=self.regs, active=[1, 1, 1, 1])
+        for n, trig in enumerate(self.triggers):
+            entry = block.entry(position)
+            boundary = entry.comp_members_minus_one == 0 or entry.comp_member == 0
+            if n >= swap["after"] and ((swap["at_frame"] and position == 0)
+                                       or (not swap["at_frame"] and boundary)):
+                return n
+            _, _, position = walk_decision(position, trig["desc"], block.entry,
+                                           self.regs.frame_length, self.build)
+        return len(self.triggers)
+
+    def banks_of(self):
+        """Active bank of each table per trigger, from the swaps."""
+        active = [1, 1, 1, 1]
+        pending = {}
+        result = []
+        swaps = {s["after"]: s for s in self.swaps}
+        position = self.regs.walk_pos
+        for number, trig in enumerate(self.triggers):
+            if number in swaps:
+                s = swaps[number]
+                for t in range(4):
+                    if s["tables"] >> t & 1:
+                        pending[t] = s["at_frame"]
+            line_bank = active[0]
+            entry = (self.block_for(active)).entry(position)
+            line_boundary = entry.comp_members_minus_one == 0 or entry.comp_member == 0
+            for t, at_frame in list(pending.items()):
+                if (at_frame and position == 0) or (not at_frame and line_boundary):
+                    active[t] ^= 1
+                    del pending[t]
+            result.append(list(active))
+            block = self.block_for(active)
+            _, _, position = walk_decision(position, trig["desc"], block.entry,
+                                           self.regs.frame_length, self.build)
+        self.pending_at_end = bool(pending)
+        return result
+
+    def block_for(self, active):
+        key = tuple(active)
+        if key not in self.blocks:
+            block = bm.Block(memory=self.memory, registers=self.regs, active=list(active),
+                             enable=True)
+            decoded = block.tables()
+            block.tables = lambda: decoded
+            self.blocks[key] = block
+        return self.blocks[key]
+
+    def expect(self):
+        self.memory = dict(self.block_1.memory)
+        if getattr(self, "variant", None) is not None and self.swaps:
+            for address, data in bm.table_writes(self.tables[0], 0):
+                self.memory[address] = data
+            for index, entry in enumerate(self.variant):
+                for address, data in bm.line_writes(entry, 0, index):
+                    self.memory[address] = data
+        self.blocks = {}
+        banks = self.banks_of()
+        values, flags, _ = bm.condition(self.codes, self.flags, self.regs.hp_shift,
+                                        self.regs.hp_bypass, self.regs.dead_channels,
+                                        self.regs.lane_map)
+        self.expected, self.decisions = predict(
+            lambda n: self.block_for(banks[n]), values, flags, self.triggers, self.regs,
+            self.build, self.gaps)
+        self.banks = banks
+
+    # Cover points of one trigger's draw
+    def draws(self, number):
+        trig = self.triggers[number]
+        d = self.decisions[number]
+        entry = self.block_for(self.banks[number]).entry(d["index"])
+        names = []
+        if not d["line"]:
+            return names
+        if entry.tap:
+            names.append("tap_line")
+            for slot, channel in enumerate(entry.tap_channels):
+                if channel != slot:
+                    names.append(f"tap_slot{slot}")
+            return names
+        names.append(f"{self.probe.kind}_{entry.tx_model}")
+        names.append(f"beams_{entry.beams_minus_one + 1}")
+        names.append(f"decimation_{entry.decimation}")
+        if entry.length >= 12000:
+            names.append("length_12000_or_more")
+        if entry.length < 8:
+            names.append("length_below_8")
+        if entry.comp_members_minus_one > 0:
+            names.append(f"group_member_of_{entry.comp_members_minus_one + 1}")
+        if entry.depth_step > 0x2000:
+            names.append("depth_step_above_half")
+        if entry.accept_cos > 0:
+            names.append("acceptance_angle")
+        if trig["storm"]:
+            names.append("storm_trigger")
+        steer = max(abs(b.ux) for b in entry.beams[:entry.beams_minus_one + 1]) / (1 << 23)
+        if steer > 0.68:
+            names.append("steer_beyond_43_degrees")
+        if entry.start_sample * (self.probe.sound_speed / SAMPLE_RATE) / 2 < 2.5e-3:
+            names.append("start_below_2m5")
+        if number > 0 and trig["sample"] - self.triggers[number - 1]["sample"] == 1:
+            names.append("triggers_one_cycle_apart")
+        return names
+
+    # Files
+    def write(self, folder, axi):
+        os.makedirs(folder, exist_ok=True)
+        base = self.triggers[0]["sample"]
+        with open(os.path.join(folder, "program.txt"), "w") as handle:
+            for address, data in self.writes:
+                handle.write(f"W {address:05x} {data:08x}\n")
+        events = list(self.events)
+        for number, trig in enumerate(self.triggers):
+            d = self.decisions[number]
+            events.append((trig["sample"], "T", [trig["desc"], int(trig["storm"]), d["index"],
+                                                 int(d["line"]), d["length"]]))
+        for number, (first, last) in enumerate(chunks(self.codes, self.flags)):
+            name = f"adc_{number:03d}.hex"
+            write_chunk(os.path.join(folder, name), self.codes[:, first:last],
+                        self.flags[:, first:last])
+            events.append((first, "E", [name]))
+        events.sort(key=lambda e: (e[0], EVENT_ORDER[e[1]]))
+        with open(os.path.join(folder, "schedule.txt"), "w") as handle:
+            for sample, kind, args in events:
+                words = " ".join(f"{a:x}" if kind in "WRS" and i < 3 else str(a)
+                                 for i, a in enumerate(args))
+                handle.write(f"{kind} {sample - base} {words}\n")
+            handle.write(f"Z {self.end - base}\n")
+        with open(os.path.join(folder, "covers.txt"), "w") as handle:
+            for number, trig in enumerate(self.triggers):
+                for name in self.draws(number):
+                    handle.write(f"C {number} {name}\n")
+        with open(os.path.join(folder, "axi.txt"), "w") as handle:
+            for key, value in axi.items():
+                if key != "errors":
+                    handle.write(f"{key} {value}\n")
+            for kind, trigger, burst, resp in axi.get("errors", []):
+                handle.write(f"error {kind} {self.triggers[trigger]['sample'] - base} {burst} "
+                             f"{resp}\n")
+        with open(os.path.join(folder, "expect.txt"), "w") as handle:
+            for d in self.expected:
+                handle.write(f"D {d.trigger} {d.state} {bm.CAUSE_CODES[d.cause]} {d.samples} "
+                             f"{d.lanes_per_sample} {d.overrange} {d.members} {d.beams} "
+                             f"{int(d.tap)} {d.index} {int(d.grouped)}\n")
+                for s in range(d.samples):
+                    row = d.lanes[s * d.lanes_per_sample:(s + 1) * d.lanes_per_sample]
+                    handle.write(" ".join(f"{int(v) & 0xFFFFFFFF:08x}" for v in row) + "\n")
+
+
+def mbf_slot_bytes(entry):
+    lanes = 2 if entry.tap else entry.beams_minus_one + 1
+    samples = max(entry.length, 1) if entry.tap else -(-max(entry.length, 1) // entry.decimation)
+    return 4 * lanes * samples
+
+
+# ----------------------------------------------------------------------------
+# Seed
+# ----------------------------------------------------------------------------
+
+def draw_axi(rng, phase, stress):
+    latency = int(rng.choice([0, 1, 8, 32, 64])) if not stress else int(rng.integers(65, 120))
+    axi = dict(latency=latency, jitter=int(rng.integers(0, 9)),
+               ready_low=int(rng.choice([0, 10, 30, 50])), stress=int(stress), errors=[])
+    lines = [d for d in phase.expected if d.state == 2]
+    if lines:
+        for kind in ("data", "open", "final"):
+            d = lines[int(rng.integers(0, len(lines)))]
+            trig = phase.triggers[d.trigger]
+            if trig["storm"]:
+                continue
+            resp = int(rng.choice([2, 3]))
+            axi["errors"].append((kind, d.trigger, 0 if kind != "data" else
+                                  int(rng.integers(0, max(1, 4 * len(d.lanes) // 256 + 1))),
+                                  resp))
+    return axi
+
+
+def generate(seed, out, build=None):
+    rng = np.random.default_rng(seed)
+    build = build or bm.Build()
+    probe_kinds = [PROBES[seed % 3], PROBES[(seed + 1) % 3]]
+    summary = dict(seed=seed, phases=[])
+    phases = []
+    for number, kind in enumerate(probe_kinds):
+        options = dict(tx_kinds=list(TX_KINDS), long_lines=1 if number == 0 else 0,
+                       big_group=True, storms=1 if number == 0 else 0, missed=number == 1,
+                       foreign=2, early=3, overrange=2, gaps=1, slot_end=bool(rng.random() < 0.3),
+                       desc_base=int(rng.integers(0, 251)))
+        phase = Phase(rng, kind, options, build, seed)
+        phase.program()
+        phase.schedule(2, 1000)
+        phase.stream()
+        phase.draw_gaps()
+        phase.traffic(swaps=number == 0)
+        phase.expect()
+        axi = draw_axi(rng, phase, stress=seed % 4 == 3 and number == 1)
+        folder = os.path.join(out, f"phase{number}")
+        if number == 0:
+            # Reset once the scan is well under way, before its last lines
+            samples = [t["sample"] for t in phase.triggers]
+            first = max([s["applied"] + 1 for s in phase.swaps] + [int(len(samples) * 0.6)])
+            first = min(first, len(samples) - 1)
+            at = samples[int(rng.integers(first, len(samples)))] + int(rng.integers(0, 400))
+            phase.events.append((at, "X", [int(rng.integers(1, 20))]))
+            phase.reset_at = at
+        phase.write(folder, axi)
+        counts = {}
+        for d in phase.expected:
+            key = "complete" if d.state == 2 else d.cause
+            counts[key] = counts.get(key, 0) + 1
+        phase.summary.update(triggers=len(phase.triggers), descriptors=len(phase.expected),
+                             outcomes=counts, swaps=phase.swaps, axi=axi,
+                             gaps=sorted(phase.gaps), cycles=phase.end - phase.triggers[0]["sample"],
+                             tx=sorted({s.entry.tx_model for s in phase.specs}),
+                             decimations=sorted({s.entry.decimation for s in phase.specs}),
+                             groups=sorted({s.entry.comp_members_minus_one + 1
+                                            for s in phase.specs}))
+        summary["phases"].append(phase.summary)
+        phases.append(phase)
+    with open(os.path.join(out, "summary.json"), "w") as handle:
+        json.dump(summary, handle, indent=1, default=str)
+    return summary, phases
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Draw a random scan and its expected lines.")
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args(argv)
+    summary, _ = generate(args.seed, args.out)
+    for number, phase in enumerate(summary["phases"]):
+        print(f"RANDOM seed={args.seed} phase={number} probe={phase['probe']} "
+              f"triggers={phase['triggers']} descriptors={phase['descriptors']} "
+              f"outcomes={phase['outcomes']} cycles={phase['cycles']}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,189 @@
+# ============================================================================
+# test_random.py : random scan generator and its expected descriptors
+# ============================================================================
+
+import numpy as np
+import pytest
+
+import mbf_bitmodel as bm
+import mbf_random as mr
+
+# ----------------------------------------------------------------------------
+# Helpers
+# ----------------------------------------------------------------------------
+
+OPTIONS = dict(tx_kinds=list(mr.TX_KINDS), long_lines=0, big_group=True, storms=1,
+               missed=False, foreign=1, early=2, overrange=1, gaps=0, slot_end=False,
+               desc_base=0)
+
+
+def phase(seed, kind="linear", **changes):
+    rng = np.random.default_rng(seed)
+    options = dict(OPTIONS, **changes)
+    result = mr.Phase(rng, kind, options, bm.Build(), seed)
+    result.program()
+    return result
+
+
+def short_entry(rng, probe, tables, **fields):
+    entry = mr.draw_beam_entry(rng, probe, tables, "focused")
+    entry.length, entry.decimation, entry.beams_minus_one = 16, 2, 0
+    entry.depth_step, entry.start_sample, entry.accept_cos = 0x2000, 200, 0
+    for name, value in fields.items():
+        setattr(entry, name, value)
+    return entry
+
+
+def scan_of(entries, triggers, tables, gaps=()):
+    """Expected descriptors of a small scan on zero ADC data."""
+    writes = bm.table_writes(tables, 1)
+    for index, entry in enumerate(entries):
+        writes += bm.line_writes(entry, 1, index)
+    regs = bm.Registers(frame_length=len(entries), slot_stride=1 << 20, slot_count=8)
+    writes = bm.register_writes(regs) + writes + [(bm.REG_SWAP, 0xF)]
+    block = bm.program(writes)
+    total = triggers[-1][0] + 4000
+    codes = np.zeros((bm.CHANNELS, total), dtype=np.int64)
+    flags = np.zeros_like(codes, dtype=bool)
+    values, flags, _ = bm.condition(codes, flags, 0, True)
+    trigs = [dict(sample=t, desc=d) for t, d in triggers]
+    return mr.predict(lambda n: block, values, flags, trigs, block.registers, bm.Build(),
+                      set(gaps))
+
+
+# ----------------------------------------------------------------------------
+# Draws
+# ----------------------------------------------------------------------------
+
+@pytest.mark.parametrize("kind", mr.PROBES)
+def test_entries_fit_and_pass_checks(kind):
+    p = phase(3, kind)
+    for spec in p.specs:
+        bm.encode_line_entry(spec.entry)
+        assert bm.config_fails(spec.entry, bm.Build()) == spec.config_error
+        if not spec.entry.tap:
+            assert spec.entry.aperture_start + 64 <= mr.ELEMENTS
+            steer = max(abs(b.ux) for b in spec.entry.beams) / (1 << 23)
+            assert steer <= np.sin(np.radians(45.0)) + 1e-6
+
+
+def test_group_members_share_their_settings():
+    for seed in range(6):
+        p = phase(seed)
+        groups = {}
+        for index, spec in enumerate(p.specs):
+            e = spec.entry
+            if e.comp_members_minus_one and not spec.config_error:
+                start = index - e.comp_member
+                groups.setdefault(start, []).append(e)
+        for members in groups.values():
+            keys = {(m.length, m.decimation, m.depth_step, m.beams_minus_one) for m in members}
+            assert len(keys) == 1
+            assert [m.comp_member for m in members] == list(range(len(members)))
+
+
+def test_schedule_keeps_the_interval_rule_except_where_drawn():
+    p = phase(5, early=2)
+    p.schedule(2, 1000)
+    early = 0
+    for before, after in zip(p.triggers, p.triggers[1:]):
+        legal = max(p.specs[before["entry"]].entry.length + mr.SWITCH, mr.MIN_INTERVAL)
+        if before["storm"] and after["storm"]:
+            continue
+        if after["sample"] - before["sample"] < legal:
+            early += 1
+    assert early <= 2
+    assert all(b["sample"] > a["sample"] for a, b in zip(p.triggers, p.triggers[1:]))
+
+
+def test_chunks_cover_every_sample_with_data():
+    codes = np.zeros((bm.CHANNELS, 1000), dtype=np.int64)
+    flags = np.zeros_like(codes, dtype=bool)
+    codes[3, 10:20] = 5
+    codes[7, 500] = -1
+    flags[0, 900] = True
+    runs = mr.chunks(codes, flags)
+    assert runs == [(10, 20), (500, 501), (900, 901)]
+
+
+# ----------------------------------------------------------------------------
+# Expected descriptors
+# ----------------------------------------------------------------------------
+
+@pytest.fixture(scope="module")
+def small():
+    rng = np.random.default_rng(11)
+    probe = mr.draw_probe(rng, "linear")
+    tables, _ = mr.draw_tables(rng, probe)
+    tables.dead[:] = False
+    return rng, probe, tables
+
+
+def group(rng, probe, tables, size, first_desc):
+    members = []
+    for member in range(size):
+        members.append(short_entry(rng, probe, tables, tx_desc=first_desc + member,
+                                   comp_members_minus_one=size - 1, comp_member=member,
+                                   comp_weight=64))
+    return members
+
+
+def test_group_gives_one_descriptor_at_its_last_member(small):
+    rng, probe, tables = small
+    entries = group(rng, probe, tables, 3, 10)
+    out, _ = scan_of(entries, [(0, 10), (400, 11), (800, 12)], tables)
+    assert [(d.trigger, d.state, d.members) for d in out] == [(2, 2, 3)]
+
+
+@pytest.mark.parametrize("place", [0, 1, 2])
+def test_token_in_a_member_place_drops_the_group_once(small, place):
+    rng, probe, tables = small
+    entries = group(rng, probe, tables, 3, 10)
+    triggers = [(400 * k, 10 + k) for k in range(3)]
+    triggers[place] = (400 * place, 99)
+    out, _ = scan_of(entries, triggers, tables)
+    assert [(d.trigger, d.state, d.cause) for d in out] == [(2, 3, bm.DROP_COMPOUND)]
+
+
+def test_line_that_breaks_a_group_follows_its_compound_drop(small):
+    rng, probe, tables = small
+    entries = [short_entry(rng, probe, tables, tx_desc=20)] + group(rng, probe, tables, 3, 10)
+    out, _ = scan_of(entries, [(0, 20), (400, 10), (800, 11), (1200, 20)], tables)
+    assert [(d.trigger, d.state, d.cause) for d in out] == [
+        (0, 2, bm.DROP_NONE), (3, 3, bm.DROP_COMPOUND), (3, 2, bm.DROP_NONE)]
+
+
+def test_gap_drops_its_line_with_adc(small):
+    rng, probe, tables = small
+    entries = [short_entry(rng, probe, tables, tx_desc=5)]
+    out, _ = scan_of(entries, [(0, 5), (400, 5)], tables, gaps=[1])
+    assert [(d.state, d.cause) for d in out] == [(2, bm.DROP_NONE), (3, bm.DROP_ADC)]
+
+
+def test_fraction_above_the_applied_range_is_a_delay_drop(small):
+    rng, probe, tables = small
+    steep = short_entry(rng, probe, tables, tx_desc=5, depth_step=0x3800, length=600,
+                        f_number=8)
+    plain = short_entry(rng, probe, tables, tx_desc=5, length=600, f_number=8)
+    result = mr.line_outcome(np.zeros((64, 5000), np.int64), np.zeros((64, 5000), bool), 0,
+                             steep, tables, bm.Build())
+    base = bm.line(np.zeros((64, 5000), np.int64), np.zeros((64, 5000), bool), 0, steep, tables,
+                   True, True)
+    assert base.frac.max() > bm.FRAC_MAX
+    assert result.cause == bm.DROP_DELAY
+    kept = mr.line_outcome(np.zeros((64, 5000), np.int64), np.zeros((64, 5000), bool), 0, plain,
+                           tables, bm.Build())
+    assert kept.cause == bm.DROP_NONE
+
+
+def test_slot_end_turns_a_long_line_into_overflow(small):
+    rng, probe, tables = small
+    entries = [short_entry(rng, probe, tables, tx_desc=5)]
+    writes = bm.table_writes(tables, 1) + bm.line_writes(entries[0], 1, 0)
+    regs = bm.Registers(frame_length=1, slot_stride=16, slot_count=2)
+    block = bm.program(bm.register_writes(regs) + writes + [(bm.REG_SWAP, 0xF)])
+    codes = np.zeros((bm.CHANNELS, 3000), dtype=np.int64)
+    values, flags, _ = bm.condition(codes, codes.astype(bool), 0, True)
+    out, _ = mr.predict(lambda n: block, values, flags, [dict(sample=0, desc=5)],
+                        block.registers, bm.Build(), set())
+    assert (out[0].state, out[0].cause) == (3, bm.DROP_OVERFLOW)
