@@ -151,7 +151,10 @@ def _beam_constants(entry, sigma, has_wave_tx=True):
     model = entry.tx_model if has_wave_tx else "focused"
     ax, az = entry.tx_direction
     result = []
-    for beam in entry.beams:
+    for b, beam in enumerate(entry.beams):
+        # A beam above beams_minus_one follows beam 0 and never moves a window base
+        if b > entry.beams_minus_one:
+            beam = entry.beams[0]
         su = (rnd(entry.depth_step * beam.ux, 7), rnd(entry.depth_step * beam.uz, 7))
         v = (rnd(2 * beam.ox * sigma + r0 * beam.ux, 21),
              rnd(2 * beam.oz * sigma + r0 * beam.uz, 21))

@@ -159,19 +159,21 @@ def test_tap_line_samples():
     assert result.overrange == flags[np.unique(channels)][:, where].sum()
 
 
-def test_window_error_from_unused_beam():
+def test_unused_beam_follows_beam_0():
     case = CASES_DELAY[2][:8] + (400, "focused")
     _, beam, _, entry, tables, _ = _delay_case(*case)
     values, flags = _stream()
     assert bm.line(values, flags, 0, entry, tables).cause == bm.DROP_NONE
 
-    # An unused beam focused on the face lowers the window base of the
-    # channels that the used beam needs.
+    # An unused beam focused on the face takes beam 0's origin and direction,
+    # so it leaves the window base of the used beam's channels alone.
     ox, oz = mbf_geom.to_table(beam.origin - beam.start_depth * beam.direction)
     entry.beams[3] = bm.BeamEntry(int(ox), int(oz), entry.beams[0].ux, entry.beams[0].uz)
     result = bm.line(values, flags, 0, entry, tables)
-    assert result.cause == bm.DROP_WINDOW and result.cause_sample == 0
+    assert result.cause == bm.DROP_NONE
     assert not result.iq[:, 1:].any()
+    ptr, _ = bm.delay_engine(entry, tables)
+    assert (ptr[:, :, 3] == ptr[:, :, 0]).all()
 
 
 # ----------------------------------------------------------------------------
