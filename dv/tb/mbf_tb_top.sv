@@ -590,6 +590,7 @@ module mbf_tb_top
   `include "mbf_test_scene.svh"
   `include "mbf_test_review.svh"
   `include "mbf_test_perf.svh"
+  `include "mbf_test_random.svh"
 
   initial begin
     longint unsigned limit;
@@ -625,6 +626,7 @@ module mbf_tb_top
       "near_field":        test_near_field();
       "window_drop":       test_window_drop();
       "reset_axi_burst":   test_reset_axi_burst();
+      "random":            test_random();
       default: begin
         bit found;
         run_perf_test(test_name, found);
