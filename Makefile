@@ -57,13 +57,19 @@ SCENES = linear_7m5_points convex_2m5_c1400_45deg phased_2m5_45deg_near \
          phased_3m5_accept
 SCENE_DIR = build/scenes
 
-scenes: $(SCENES:%=$(SCENE_DIR)/%/expect.txt) $(SCENE_DIR)/min_linear_7m5_points/expect.txt
+RANDOM_SEEDS = 1 2 3 4
+
+scenes: $(SCENES:%=$(SCENE_DIR)/%/expect.txt) $(SCENE_DIR)/min_linear_7m5_points/expect.txt \
+        $(RANDOM_SEEDS:%=$(SCENE_DIR)/random_%/summary.json)
 
 $(SCENE_DIR)/%/expect.txt: dv/tests/cases/%.json $(wildcard dv/model/*.py)
 	$(PYTHON) dv/model/mbf_gen.py $< --out $(@D)
 
 $(SCENE_DIR)/min_linear_7m5_points/expect.txt: dv/tests/cases/linear_7m5_points.json $(wildcard dv/model/*.py)
 	$(PYTHON) dv/model/mbf_gen.py $< --minimal --out $(@D)
+
+$(SCENE_DIR)/random_%/summary.json: $(wildcard dv/model/*.py)
+	$(PYTHON) dv/model/mbf_random.py --seed $* --out $(@D)
 
 # ----------------------------------------------------------------------------
 # Elaboration by the synthesis tool's design rules
