@@ -62,6 +62,36 @@ def read_known_uncovered():
     return known
 
 
+def read_random_plan():
+    """Cover points of the random scans: name and what a hit shows."""
+    plan = {}
+    path = os.path.join(ROOT, "dv", "coverage", "random_covers.txt")
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            name, _, text = line.partition(" ")
+            if not text.strip():
+                sys.exit(f"{path}:{number}: a cover point needs a description")
+            plan[name] = text.strip()
+    return plan
+
+
+def read_random_hits(log_dir):
+    """Points printed by the simulator runs of the random scans, by seed row."""
+    hits = collections.defaultdict(set)
+    passed = {}
+    for path in sorted(glob.glob(os.path.join(log_dir, "top_random_*.sim.log"))):
+        test = os.path.basename(path).split(".")[0]
+        with open(path, errors="replace") as handle:
+            text = handle.read()
+        passed[test] = bool(re.search(r"^PASS random", text, re.M))
+        for name in re.findall(r"^COVER random (\S+)", text, re.M):
+            hits[name].add(test)
+    return hits, passed
+
+
 def read_dat(path, counts, zero=False):
     """Add the points of one .dat file to counts, keyed by source position."""
     with open(path, errors="replace") as handle:
@@ -394,6 +424,29 @@ def main():
     if not cover_points:
         out.append("none in the database")
         failures.append("no covergroup or cover property in the database")
+    out.append("")
+
+    # Cover points of the random scans, from the simulator logs
+    plan = read_random_plan()
+    random_hits, random_passed = read_random_hits(os.path.dirname(os.path.abspath(args.cov_dir)))
+    out.append(f"{'random scan cover point':34s} {'seeds':>5s}  hit by")
+    out.append("-" * 76)
+    if not random_passed:
+        failures.append("no log of a random scan next to the coverage databases")
+    for name in plan:
+        tests = sorted(random_hits.get(name, ()))
+        shown = " ".join(t.replace("top_random_", "") + ("" if random_passed[t] else "*")
+                         for t in tests)
+        out.append(f"{name:34s} {len(tests):5d}  {shown or '-'}")
+        if not tests and name in known:
+            known_misses.append(f"random cover point {name} never reached: {known[name]}")
+        elif not tests:
+            failures.append(f"random cover point {name} never reached")
+    for name in sorted(set(random_hits) - set(plan)):
+        out.append(f"{name:34s} {len(random_hits[name]):5d}  not in the plan")
+    failing = [t for t, ok in random_passed.items() if not ok]
+    if failing:
+        out.append(f"* seed whose run failed: {', '.join(sorted(failing))}")
     out.append("")
 
     if line_total < args.line_goal:
