@@ -261,6 +261,9 @@ def draw_beam_entry(rng, probe, tables, tx_kind, long_line=False, shared=None):
         a = np.array([math.sin(alpha), math.cos(alpha)])
         lead = max(0.0, -float(np.min(element_pos @ a)))
         entry.tx_offset = int(math.ceil((lead + 2) * 256))
+        # Now and then the offset is left out, so early delays fall below zero
+        if rng.random() < 0.15:
+            entry.tx_offset = -int(rng.integers(0, 64 * 256))
         fastest = max(1.0 + math.cos(alpha - t) for t in thetas)
         entry.depth_step = min(int(math.ceil((1 << 14) / fastest)), 0x3FFF)
     else:
@@ -326,16 +329,21 @@ def draw_frame(rng, probe, tables, options):
         if roll < 0.18:
             size = int(rng.choice([2, 3, 4, 16] if options["big_group"] else [2, 3, 4]))
             options["big_group"] = options["big_group"] and size != 16
+            # Sixteen firings of short focused lines, so the group can come out whole
+            if size == 16:
+                tx_kind = "focused"
             first = draw_beam_entry(rng, probe, tables, tx_kind)
             if size == 16:
                 first.length = int(rng.integers(16, 200))
+                first.depth_step = 0x2000
             shared = dict(beams=first.beams_minus_one + 1, decimation=first.decimation,
                           length=first.length, depth_step=first.depth_step)
             weight = max(1, min(255, int(round(128 / size * rng.uniform(0.8, 1.25)))))
             members = []
             for member in range(size):
                 entry = first if member == 0 else draw_beam_entry(
-                    rng, probe, tables, str(rng.choice(kinds)), shared=shared)
+                    rng, probe, tables, "focused" if size == 16 else str(rng.choice(kinds)),
+                    shared=shared)
                 entry.comp_members_minus_one = size - 1
                 entry.comp_member = member
                 entry.comp_weight = weight
@@ -648,9 +656,11 @@ def register_checks(regs, enable_value=1, irq_enable=0):
 def refused_writes(rng, block):
     """Writes that the block refuses while enabled, one of each case."""
     active = block.active
-    writes = [(0x0001C, 0x1234), (0x00FFC, 1), (REG_ID, 0), (REG_STATUS, 0), (REG_BANKS, 0),
-              (REG_SAMPLE_COUNT, 5), (bm.REG_FRAME_LEN, 3), (bm.REG_WALK_POS, 1),
-              (bm.REG_RING_BASE, 0x100), (bm.REG_SLOT_COUNT, 2), (bm.REG_DEAD_LO, 1),
+    writes = [(0x0001C, 0x1234), (0x00FFC, 1), (REG_ID, 0), (REG_FEATURES, 0), (REG_STATUS, 0),
+              (REG_IRQ_PENDING, 1), (REG_BANKS, 0), (REG_SAMPLE_COUNT, 5),
+              (bm.REG_FRAME_LEN, 3), (bm.REG_WALK_POS, 1), (bm.REG_RING_BASE, 0x100),
+              (bm.REG_SLOT_STRIDE, 0x200), (bm.REG_SLOT_COUNT, 2), (bm.REG_DESC_BASE, 0x10),
+              (bm.REG_DEAD_LO, 1), (bm.REG_DEAD_HI, 1),
               (bm.REG_LANE_MAP + 4 * int(rng.integers(0, 16)), 0),
               (bm.line_base(active[0]) + 128 * int(rng.integers(0, 256)), 0),
               (bm.geom_base(active[1]) + 0x10, 0), (bm.apod_base(active[2]), 0),
@@ -677,6 +687,7 @@ class Phase:
                             windows=[window_1, window_0])
         self.events = []
         self.triggers = []
+        self.front_end = []
         self.gaps = set()
 
     # Registers, tables and frame
@@ -774,6 +785,7 @@ class Phase:
             start = max(front_free + SWITCH, time + SETUP, time + ready + 24)
             starts.append(start)
             front_free = max(start + max(entry.length, 1), time + last_ptr + 24)
+            self.front_end.append(front_free)
             self.triggers.append(dict(sample=time, desc=descriptor, entry=index,
                                       storm=spec.kind == "storm"))
             previous = (spec, time)
@@ -810,10 +822,9 @@ class Phase:
         for number in range(1, len(self.triggers) - 1):
             trig = self.triggers[number]
             spec = self.specs[trig["entry"]]
-            before = self.triggers[number - 1]["sample"]
             after = self.triggers[number + 1]["sample"]
-            _, _, last_ptr = pointer_span(spec.entry, self.tables[1], self.build)
-            if spec.kind == "beam" and not spec.config_error and trig["sample"] - before > 4000 \
+            busy_until = max(self.front_end[:number]) + 200
+            if spec.kind == "beam" and not spec.config_error and trig["sample"] > busy_until \
                     and after - trig["sample"] > 600 and trig["desc"] == spec.entry.tx_desc:
                 candidates.append(number)
         for number in rng.permutation(candidates)[:count]:
@@ -845,6 +856,12 @@ class Phase:
         self.events.append((int(rng.integers(first, last + 1)), "W",
                             [REG_IRQ_ENABLE, self.irq_enable, 0]))
         self.events.append((int(rng.integers(first, last + 1)), "W", [REG_EVENTS, 0, 0]))
+        self.events.append((int(rng.integers(first, last + 1)), "W", [bm.REG_CTRL, 1, 0]))
+        cond = (int(self.regs.hp_bypass) << 8) | self.regs.hp_shift
+        self.events.append((int(rng.integers(first, last + 1)), "W", [bm.REG_COND, cond, 0]))
+        # Counters loaded before the first trigger, while no descriptor can be written
+        for address in (REG_LINE_COUNT, REG_DROP_COUNT):
+            self.events.append((first - 100, "W", [address, int(rng.integers(0, 1 << 32)), 0]))
 
     def draw_swaps(self):
         """Shadow-bank loads and swaps at line and frame boundaries."""
@@ -906,6 +923,32 @@ class Phase:
             _, _, position = walk_decision(position, trig["desc"], block.entry,
                                            self.regs.frame_length, self.build)
         return len(self.triggers)
+
+    def reset_point(self, aim):
+        """Sample of the reset, after the swaps and well into the scan.
+
+        Aim 0 resets just after a trigger that finds the front busy, so lines
+        are queued; aim 1 in the middle of a line at the front with nothing
+        queued; aim 2 in a long interval after every line has drained.
+        """
+        rng = self.rng
+        samples = [t["sample"] for t in self.triggers]
+        first = max([s["applied"] + 1 for s in self.swaps] + [int(len(samples) * 0.5)])
+        first = min(first, len(samples) - 1)
+        chosen = []
+        for k in range(max(first, 1), len(samples)):
+            done = max(self.front_end[:k])
+            if aim == 0 and self.front_end[k - 1] > samples[k] + 200:
+                chosen.append(samples[k] + 3)
+            elif aim == 1 and k + 1 < len(samples) and self.front_end[k] - samples[k] > 800 \
+                    and samples[k + 1] > self.front_end[k]:
+                chosen.append((samples[k] + self.front_end[k]) // 2)
+            elif aim == 2 and samples[k] - done > 6000:
+                chosen.append(done + 4000)
+        self.summary["reset_aim"] = aim if chosen else None
+        if not chosen:
+            chosen = [samples[int(rng.integers(first, len(samples)))] + int(rng.integers(0, 400))]
+        return int(rng.choice(chosen))
 
     def banks_of(self):
         """Active bank of each table per trigger, from the swaps."""
@@ -1094,12 +1137,8 @@ def generate(seed, out, build=None):
         axi = draw_axi(rng, phase, stress=seed % 4 == 3 and number == 1)
         folder = os.path.join(out, f"phase{number}")
         if number == 0:
-            # Reset once the scan is well under way, before its last lines
-            samples = [t["sample"] for t in phase.triggers]
-            first = max([s["applied"] + 1 for s in phase.swaps] + [int(len(samples) * 0.6)])
-            first = min(first, len(samples) - 1)
-            at = samples[int(rng.integers(first, len(samples)))] + int(rng.integers(0, 400))
-            phase.events.append((at, "X", [int(rng.integers(1, 20))]))
+            at = phase.reset_point(seed % 3)
+            phase.events.append((at, "X", [seed % 3]))
             phase.reset_at = at
         phase.write(folder, axi)
         counts = {}

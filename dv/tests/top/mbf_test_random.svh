@@ -38,6 +38,8 @@ int          random_table_reads = 0;
 int          random_register_reads = 0;
 int          random_refused_writes = 0;
 int          random_refused_reads = 0;
+logic [31:0] random_line_base = '0;
+logic [31:0] random_drop_base = '0;
 
 // ----------------------------------------------------------------------------
 // Cover points of the random scans
@@ -136,6 +138,8 @@ task automatic read_schedule(string folder);
         int error;
         void'($fscanf(handle, " %h %h %d", item.addr, item.data, error));
         item.error = error[0];
+        if (item.addr == 32'(REG_LINE_COUNT)) random_line_base = item.data;
+        if (item.addr == 32'(REG_DROP_COUNT)) random_drop_base = item.data;
         random_events.push_back(item);
       end
       "R": begin
@@ -202,10 +206,10 @@ endtask
 // ----------------------------------------------------------------------------
 // Reset under traffic
 // ----------------------------------------------------------------------------
-// The sequencer state at the reset is classed from the ports and from a
-// STATUS read just before: lines queued, lines past the queue, an AXI burst
-// open, or idle.
-task automatic reset_under_traffic(int cycles);
+// The sequencer state at the reset is classed from a STATUS read just
+// before: lines queued, lines past the queue, or idle. An AXI write open at
+// the ports is noted on its own.
+task automatic reset_under_traffic();
   logic [31:0] status;
   logic [31:0] value;
   bit          error;
@@ -215,11 +219,9 @@ task automatic reset_under_traffic(int cycles);
   burst_open = awvalid || wvalid || u_axi.outstanding > 0 || u_axi.bursts.size() > 0;
   if (status[2:0] != 0) random_reset_state = 0;
   else if (status[8:4] != 0) random_reset_state = 1;
-  else if (burst_open) random_reset_state = 2;
-  else random_reset_state = 3;
+  else random_reset_state = 2;
   random_cover($sformatf("reset_%s", (random_reset_state == 0) ? "lines_queued" :
-                         (random_reset_state == 1) ? "lines_in_flight" :
-                         (random_reset_state == 2) ? "bus_open" : "idle"));
+                         (random_reset_state == 1) ? "lines_in_flight" : "idle"));
   if (burst_open) random_cover("reset_axi_outstanding");
 
   random_in_reset = 1'b1;
@@ -246,7 +248,7 @@ endtask
 // ----------------------------------------------------------------------------
 // One phase: programming, scan, and the check of what reached memory
 // ----------------------------------------------------------------------------
-task automatic run_random_phase(string folder, bit last);
+task automatic run_random_phase(string folder);
   logic [31:0] count;
   logic [31:0] value;
   int          next = 0;
@@ -255,6 +257,8 @@ task automatic run_random_phase(string folder, bit last);
 
   restart_log();
   u_scoreboard.bus_stress = 1'b0;
+  random_line_base = '0;
+  random_drop_base = '0;
   play_program({folder, "/program.txt"});
   u_axi.ring_base = ring_base;
   u_axi.slot_stride = slot_stride;
@@ -282,7 +286,7 @@ task automatic run_random_phase(string folder, bit last);
     end
     next++;
     if (item.kind == "X") begin
-      reset_under_traffic(int'(item.data));
+      reset_under_traffic();
       reset_done = 1'b1;
       break;
     end
@@ -322,14 +326,14 @@ task automatic run_random_phase(string folder, bit last);
 
   // Counters, events and the interrupt
   read_reg(REG_LINE_COUNT, value);
-  if (value != u_scoreboard.found_complete) begin
-    tb_error($sformatf("LINE_COUNT %0d, %0d complete descriptors", value,
-                        u_scoreboard.found_complete));
+  if (value != random_line_base + 32'(u_scoreboard.found_complete)) begin
+    tb_error($sformatf("LINE_COUNT %0d, loaded with %0d before %0d complete descriptors", value,
+                       random_line_base, u_scoreboard.found_complete));
   end
   read_reg(REG_DROP_COUNT, value);
-  if (value != u_scoreboard.found_dropped) begin
-    tb_error($sformatf("DROP_COUNT %0d, %0d dropped descriptors", value,
-                        u_scoreboard.found_dropped));
+  if (value != random_drop_base + 32'(u_scoreboard.found_dropped)) begin
+    tb_error($sformatf("DROP_COUNT %0d, loaded with %0d before %0d dropped descriptors", value,
+                       random_drop_base, u_scoreboard.found_dropped));
   end
   read_reg(REG_EVENTS, value);
   if ((value & 32'h0001_FFFF) != u_scoreboard.found_events) begin
@@ -397,6 +401,6 @@ task automatic test_random();
   fork
     collect_accesses();
   join_none
-  run_random_phase({folder, "/phase0"}, 1'b0);
-  run_random_phase({folder, "/phase1"}, 1'b1);
+  run_random_phase({folder, "/phase0"});
+  run_random_phase({folder, "/phase1"});
 endtask
