@@ -263,7 +263,7 @@ def draw_beam_entry(rng, probe, tables, tx_kind, long_line=False, shared=None):
         entry.tx_offset = int(math.ceil((lead + 2) * 256))
         # Now and then the offset is left out, so early delays fall below zero
         if rng.random() < 0.15:
-            entry.tx_offset = -int(rng.integers(0, 64 * 256))
+            entry.tx_offset = -(start_sample + int(rng.integers(50, 300))) * 256
         fastest = max(1.0 + math.cos(alpha - t) for t in thetas)
         entry.depth_step = min(int(math.ceil((1 << 14) / fastest)), 0x3FFF)
     else:
@@ -329,6 +329,8 @@ def draw_frame(rng, probe, tables, options):
         if roll < 0.18:
             size = int(rng.choice([2, 3, 4, 16] if options["big_group"] else [2, 3, 4]))
             options["big_group"] = options["big_group"] and size != 16
+            if size == 16:
+                target += 16
             # Sixteen firings of short focused lines, so the group can come out whole
             if size == 16:
                 tx_kind = "focused"
@@ -336,6 +338,7 @@ def draw_frame(rng, probe, tables, options):
             if size == 16:
                 first.length = int(rng.integers(16, 200))
                 first.depth_step = 0x2000
+                first.beams_minus_one, first.f_number, first.accept_cos = 0, 48, 0
             shared = dict(beams=first.beams_minus_one + 1, decimation=first.decimation,
                           length=first.length, depth_step=first.depth_step)
             weight = max(1, min(255, int(round(128 / size * rng.uniform(0.8, 1.25)))))
@@ -344,6 +347,8 @@ def draw_frame(rng, probe, tables, options):
                 entry = first if member == 0 else draw_beam_entry(
                     rng, probe, tables, "focused" if size == 16 else str(rng.choice(kinds)),
                     shared=shared)
+                if size == 16:
+                    entry.f_number, entry.accept_cos = 48, 0
                 entry.comp_members_minus_one = size - 1
                 entry.comp_member = member
                 entry.comp_weight = weight
@@ -688,6 +693,7 @@ class Phase:
         self.events = []
         self.triggers = []
         self.front_end = []
+        self.starts = []
         self.gaps = set()
 
     # Registers, tables and frame
@@ -750,6 +756,8 @@ class Phase:
                                                   replace=False))
         early_budget = self.options["early"]
         storm_spacing = int(rng.choice([1, 1, 2, 3, 5, 12]))
+        quiet_at = int(len(order) * 0.8) if self.options.get("quiet") else -1
+        gap_at = int(len(order) * 0.3)
         previous = None
         starts = []
         for number, index in enumerate(order):
@@ -780,10 +788,13 @@ class Phase:
                     interval = max(interval, starts[-3] - prev_time)
                 if prev_spec.kind == "storm" and spec.kind != "storm":
                     interval = max(interval, 600 * 16)
+                if number in (quiet_at, gap_at):
+                    interval = max(interval, max(self.front_end) - prev_time + 4000)
                 time = prev_time + interval
             _, ready, last_ptr = spans[index]
             start = max(front_free + SWITCH, time + SETUP, time + ready + 24)
             starts.append(start)
+            self.starts.append(start)
             front_free = max(start + max(entry.length, 1), time + last_ptr + 24)
             self.front_end.append(front_free)
             self.triggers.append(dict(sample=time, desc=descriptor, entry=index,
@@ -824,7 +835,9 @@ class Phase:
             spec = self.specs[trig["entry"]]
             after = self.triggers[number + 1]["sample"]
             busy_until = max(self.front_end[:number]) + 200
+            fits = mbf_slot_bytes(spec.entry) <= self.regs.slot_stride
             if spec.kind == "beam" and not spec.config_error and trig["sample"] > busy_until \
+                    and fits \
                     and after - trig["sample"] > 600 and trig["desc"] == spec.entry.tx_desc:
                 candidates.append(number)
         for number in rng.permutation(candidates)[:count]:
@@ -927,24 +940,25 @@ class Phase:
     def reset_point(self, aim):
         """Sample of the reset, after the swaps and well into the scan.
 
-        Aim 0 resets just after a trigger that finds the front busy, so lines
-        are queued; aim 1 in the middle of a line at the front with nothing
-        queued; aim 2 in a long interval after every line has drained.
+        Aim 0 resets inside a storm of short lines, so lines are queued; aim 1 just before a trigger that follows the end of the
+        previous line closely, so that line's data is still on its way out;
+        aim 2 in a long interval after every line has drained.
         """
         rng = self.rng
         samples = [t["sample"] for t in self.triggers]
-        first = max([s["applied"] + 1 for s in self.swaps] + [int(len(samples) * 0.5)])
+        first = max([s["applied"] + 1 for s in self.swaps if s["applied"] < len(samples)]
+                    + [int(len(samples) * 0.5)])
         first = min(first, len(samples) - 1)
         chosen = []
         for k in range(max(first, 1), len(samples)):
             done = max(self.front_end[:k])
-            if aim == 0 and self.front_end[k - 1] > samples[k] + 200:
-                chosen.append(samples[k] + 3)
-            elif aim == 1 and k + 1 < len(samples) and self.front_end[k] - samples[k] > 800 \
-                    and samples[k + 1] > self.front_end[k]:
-                chosen.append((samples[k] + self.front_end[k]) // 2)
-            elif aim == 2 and samples[k] - done > 6000:
-                chosen.append(done + 4000)
+            if aim == 0 and self.triggers[k]["storm"] and self.triggers[k - 1]["storm"]:
+                chosen.append(samples[k] + 1)
+            elif aim == 1 and k + 1 < len(samples) and self.front_end[k] - samples[k] > 400 \
+                    and self.front_end[k] < samples[k + 1] < self.front_end[k] + 400:
+                chosen.append(samples[k + 1] - 20)
+            elif aim == 2 and samples[k] - done > 3000:
+                chosen.append(done + 2500)
         self.summary["reset_aim"] = aim if chosen else None
         if not chosen:
             chosen = [samples[int(rng.integers(first, len(samples)))] + int(rng.integers(0, 400))]
@@ -1098,8 +1112,11 @@ def mbf_slot_bytes(entry):
 # Seed
 # ----------------------------------------------------------------------------
 
-def draw_axi(rng, phase, stress):
-    latency = int(rng.choice([0, 1, 8, 32, 64])) if not stress else int(rng.integers(65, 120))
+def draw_axi(rng, phase, stress, latency=None):
+    if latency is None:
+        latency = int(rng.choice([0, 1, 8, 32, 64]))
+    if stress:
+        latency = int(rng.integers(65, 120))
     axi = dict(latency=latency, jitter=int(rng.integers(0, 9)),
                ready_low=int(rng.choice([0, 10, 30, 50])), stress=int(stress), errors=[])
     lines = [d for d in phase.expected if d.state == 2]
@@ -1124,7 +1141,8 @@ def generate(seed, out, build=None):
     phases = []
     for number, kind in enumerate(probe_kinds):
         options = dict(tx_kinds=list(TX_KINDS), long_lines=1 if number == 0 else 0,
-                       big_group=True, storms=1 if number == 0 else 0, missed=number == 1,
+                       quiet=number == 0 and seed % 3 == 2,
+                       big_group=number == 0, storms=1 if number == 0 else 0, missed=number == 1,
                        foreign=2, early=3, overrange=2, gaps=1, slot_end=bool(rng.random() < 0.3),
                        desc_base=int(rng.integers(0, 251)))
         phase = Phase(rng, kind, options, build, seed)
@@ -1134,7 +1152,8 @@ def generate(seed, out, build=None):
         phase.draw_gaps()
         phase.traffic(swaps=number == 0)
         phase.expect()
-        axi = draw_axi(rng, phase, stress=seed % 4 == 3 and number == 1)
+        axi = draw_axi(rng, phase, stress=seed % 4 == 3 and number == 1,
+                       latency=(0, 8, 32, 64)[seed % 4] if number == 1 else None)
         folder = os.path.join(out, f"phase{number}")
         if number == 0:
             at = phase.reset_point(seed % 3)

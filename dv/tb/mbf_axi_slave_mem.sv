@@ -180,6 +180,29 @@ module mbf_axi_slave_mem
     return AXI_RESP_OKAY;
   endfunction
 
+  // Aimed errors from a test: kind 0 data, 1 in-progress, 2 final descriptor
+  function automatic void add_aim(int kind, longint timestamp, int burst, logic [1:0] resp);
+    aimed_error_t aim;
+    aim.kind = (kind == 0) ? AIM_DATA : (kind == 1) ? AIM_OPEN : AIM_FINAL;
+    aim.timestamp = timestamp;
+    aim.burst = burst;
+    aim.resp = resp;
+    aim.used = 1'b0;
+    aimed.push_back(aim);
+  endfunction
+
+  function automatic void shift_aims(longint offset);
+    foreach (aimed[i]) aimed[i].timestamp += offset;
+  endfunction
+
+  // Name of an aimed error that was answered, empty while it waits
+  function automatic string aim_hit_name(int i);
+    if (!aimed[i].used) return "";
+    return $sformatf("%s_%s", (aimed[i].kind == AIM_DATA) ? "data" :
+                     (aimed[i].kind == AIM_OPEN) ? "open" : "final",
+                     (aimed[i].resp == AXI_RESP_DECERR) ? "decerr" : "slverr");
+  endfunction
+
   function automatic bit timestamp_near(longint seen, longint wanted);
     longint step = longint'(TIME_W'(seen - wanted));
     if (step >= (longint'(1) << (TIME_W - 1))) step -= longint'(1) << TIME_W;

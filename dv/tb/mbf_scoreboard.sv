@@ -632,6 +632,18 @@ module mbf_scoreboard
   int            found_complete = 0;
   int            found_dropped = 0;
 
+  function automatic void add_scan_trigger(longint sample, bit storm, int index, bit line,
+                                           int length);
+    scan_trigger_t trigger;
+    trigger.sample = sample;
+    trigger.storm = storm;
+    trigger.index = index;
+    trigger.line = line;
+    trigger.length = length;
+    trigger.rejected = 1'b0;
+    scan_triggers.push_back(trigger);
+  endfunction
+
   function automatic void load_model(string name);
     int handle = $fopen(name, "r");
     model_line_t m;

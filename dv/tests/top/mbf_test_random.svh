@@ -6,6 +6,7 @@ localparam int RANDOM_LEAD = 400;
 localparam int RANDOM_QUIET = 3000;
 localparam int RANDOM_RESET_CYCLES = 8;
 localparam int RANDOM_SWAP_SLACK = 300;
+localparam int RANDOM_RESET_POLL = 20000;
 
 typedef struct {
   string       kind;
@@ -61,19 +62,12 @@ task automatic read_axi_settings(string name);
   u_axi.aimed.delete();
   while ($fscanf(handle, " %s", key) == 1) begin
     if (key == "error") begin
-      string                  kind;
-      longint                 sample;
-      int                     burst;
-      int                     resp;
-      u_axi.aimed_error_t     aim;
+      string  kind;
+      longint sample;
+      int     burst;
+      int     resp;
       void'($fscanf(handle, " %s %d %d %d", kind, sample, burst, resp));
-      aim.kind = (kind == "data") ? u_axi.AIM_DATA : (kind == "open") ? u_axi.AIM_OPEN :
-          u_axi.AIM_FINAL;
-      aim.timestamp = sample;
-      aim.burst = burst;
-      aim.resp = 2'(resp);
-      aim.used = 1'b0;
-      u_axi.aimed.push_back(aim);
+      u_axi.add_aim((kind == "data") ? 0 : (kind == "open") ? 1 : 2, sample, burst, 2'(resp));
       continue;
     end
     void'($fscanf(handle, " %d", value));
@@ -111,15 +105,8 @@ task automatic read_schedule(string folder);
     case (kind)
       "T": begin
         int desc, storm, index, line, length;
-        u_scoreboard.scan_trigger_t trigger;
         void'($fscanf(handle, " %d %d %d %d %d", desc, storm, index, line, length));
-        trigger.sample = random_base + sample;
-        trigger.storm = storm[0];
-        trigger.index = index;
-        trigger.line = line[0];
-        trigger.length = length;
-        trigger.rejected = 1'b0;
-        u_scoreboard.scan_triggers.push_back(trigger);
+        u_scoreboard.add_scan_trigger(random_base + sample, storm[0], index, line[0], length);
         u_tx.fire_at(random_base + sample, tx_desc_t'(desc));
       end
       "E": begin
@@ -149,8 +136,9 @@ task automatic read_schedule(string folder);
         random_events.push_back(item);
       end
       "X": begin
-        int cycles;
-        void'($fscanf(handle, " %d", cycles));
+        int aim;
+        void'($fscanf(handle, " %d", aim));
+        item.data = aim;
         random_events.push_back(item);
       end
       "Z": random_end = random_base + sample;
@@ -207,15 +195,25 @@ endtask
 // Reset under traffic
 // ----------------------------------------------------------------------------
 // The sequencer state at the reset is classed from a STATUS read just
-// before: lines queued, lines past the queue, or idle. An AXI write open at
-// the ports is noted on its own.
-task automatic reset_under_traffic();
+// before: lines queued (aim 0), lines past the queue (aim 1), or idle
+// (aim 2). STATUS is read until it shows the aimed state, within a bound. An
+// AXI write open at the ports is noted on its own.
+task automatic reset_under_traffic(int aim);
   logic [31:0] status;
   logic [31:0] value;
   bit          error;
   bit          burst_open;
+  longint      start = cycle;
   while (!u_apb.idle() || random_apb.size() > 0) @(posedge clk);
-  u_apb.apb_read(REG_STATUS, status);
+
+  // STATUS is polled until it shows the state aimed at, or for a while
+  forever begin
+    u_apb.apb_read(REG_STATUS, status);
+    if (aim == 0 && status[2:0] != 0) break;
+    if (aim == 1 && status[2:0] == 0 && status[8:4] != 0) break;
+    if (aim == 2 && status[8:0] == 0) break;
+    if (cycle - start > RANDOM_RESET_POLL) break;
+  end
   burst_open = awvalid || wvalid || u_axi.outstanding > 0 || u_axi.bursts.size() > 0;
   if (status[2:0] != 0) random_reset_state = 0;
   else if (status[8:4] != 0) random_reset_state = 1;
@@ -273,7 +271,7 @@ task automatic run_random_phase(string folder);
   random_ts_offset = longint'(count) - adc_index;
   random_base = next_firing_sample(RANDOM_LEAD);
   read_schedule(folder);
-  foreach (u_axi.aimed[i]) u_axi.aimed[i].timestamp += random_base + random_ts_offset;
+  u_axi.shift_aims(random_base + random_ts_offset);
   u_scoreboard.load_model({folder, "/expect.txt"});
   read_covers({folder, "/covers.txt"});
 
@@ -286,7 +284,7 @@ task automatic run_random_phase(string folder);
     end
     next++;
     if (item.kind == "X") begin
-      reset_under_traffic();
+      reset_under_traffic(int'(item.data));
       reset_done = 1'b1;
       break;
     end
@@ -373,11 +371,9 @@ function automatic void report_scan(string folder);
     string       name = cause.name();
     random_cover($sformatf("drop_%s", name.substr(5, name.len() - 1).tolower()));
   end
-  foreach (u_axi.aimed[i]) begin
-    if (!u_axi.aimed[i].used) continue;
-    random_cover($sformatf("axi_error_%s_%s", (u_axi.aimed[i].kind == u_axi.AIM_DATA) ? "data" :
-                           (u_axi.aimed[i].kind == u_axi.AIM_OPEN) ? "open" : "final",
-                           (u_axi.aimed[i].resp == AXI_RESP_DECERR) ? "decerr" : "slverr"));
+  for (int i = 0; i < u_axi.aimed.size(); i++) begin
+    string name = u_axi.aim_hit_name(i);
+    if (name != "") random_cover({"axi_error_", name});
   end
   if (u_scoreboard.found_events[EVENT_OVERRANGE]) random_cover("overrange_line");
   if (random_table_reads > 0) random_cover("apb_table_read");
