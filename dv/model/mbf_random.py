@@ -938,11 +938,12 @@ class Phase:
         return len(self.triggers)
 
     def reset_point(self, aim):
-        """Sample of the reset, after the swaps and well into the scan.
+        """Sample of the reset, in the second half of the scan.
 
-        Aim 0 resets inside a storm of short lines, so lines are queued; aim 1 just before a trigger that follows the end of the
-        previous line closely, so that line's data is still on its way out;
-        aim 2 in a long interval after every line has drained.
+        Aim 0 resets inside a storm of short lines, so lines are queued. Aim 1
+        resets just before a trigger that follows the end of the previous line
+        closely, so that line's data is still on its way out, and aim 2 in a
+        long interval after every line has drained. Both come after the swaps.
         """
         rng = self.rng
         samples = [t["sample"] for t in self.triggers]
@@ -950,11 +951,15 @@ class Phase:
                     + [int(len(samples) * 0.5)])
         first = min(first, len(samples) - 1)
         chosen = []
-        for k in range(max(first, 1), len(samples)):
+        for k in range(1, len(samples)):
             done = max(self.front_end[:k])
-            if aim == 0 and self.triggers[k]["storm"] and self.triggers[k - 1]["storm"]:
+            # A storm comes once a frame, so it may come before the swaps
+            if aim == 0 and k >= len(samples) // 2 and self.triggers[k]["storm"] \
+                    and self.triggers[k - 1]["storm"]:
                 chosen.append(samples[k] + 1)
-            elif aim == 1 and k + 1 < len(samples) and self.front_end[k] - samples[k] > 400 \
+            if k < first:
+                continue
+            if aim == 1 and k + 1 < len(samples) and self.front_end[k] - samples[k] > 400 \
                     and self.front_end[k] < samples[k + 1] < self.front_end[k] + 400:
                 chosen.append(samples[k + 1] - 20)
             elif aim == 2 and samples[k] - done > 3000:
