@@ -210,7 +210,8 @@ task automatic reset_under_traffic(int aim);
   forever begin
     u_apb.apb_read(REG_STATUS, status);
     if (aim == 0 && status[2:0] != 0) break;
-    if (aim == 1 && status[2:0] == 0 && status[8:4] != 0) break;
+    if (aim == 1 && status[2:0] == 0 && status[8:4] != 0 && (awvalid || wvalid ||
+                                                              u_axi.outstanding > 0)) break;
     if (aim == 2 && status[8:0] == 0) break;
     if (cycle - start > RANDOM_RESET_POLL) break;
   end
