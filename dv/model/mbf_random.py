@@ -1065,6 +1065,9 @@ class Phase:
     # Files
     def write(self, folder, axi):
         os.makedirs(folder, exist_ok=True)
+        for name in os.listdir(folder):
+            if name.startswith("adc_") and name.endswith(".hex"):
+                os.remove(os.path.join(folder, name))
         base = self.triggers[0]["sample"]
         with open(os.path.join(folder, "program.txt"), "w") as handle:
             for address, data in self.writes:
