@@ -271,8 +271,6 @@ def draw_beam_entry(rng, probe, tables, tx_kind, long_line=False, shared=None):
         entry.tx_source = tuple(int(v) for v in np.rint(source / COORD_LSB))
         nearest = float(np.min(np.hypot(*(element_pos - source * scale).T)))
         entry.tx_offset = -int(math.floor((nearest - 2) * 256))
-    if shared is not None:
-        entry.depth_step = shared["depth_step"]
     if rng.random() < 0.1:
         entry.depth_step = int(rng.integers(entry.depth_step, 0x4000))
     return entry
@@ -340,7 +338,7 @@ def draw_frame(rng, probe, tables, options):
                 first.depth_step = 0x2000
                 first.beams_minus_one, first.f_number, first.accept_cos = 0, 48, 0
             shared = dict(beams=first.beams_minus_one + 1, decimation=first.decimation,
-                          length=first.length, depth_step=first.depth_step)
+                          length=first.length)
             weight = max(1, min(255, int(round(128 / size * rng.uniform(0.8, 1.25)))))
             members = []
             for member in range(size):
