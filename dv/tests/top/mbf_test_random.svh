@@ -30,10 +30,8 @@ apb_expect_t random_apb[$];
 longint      random_base = 0;
 longint      random_end = 0;
 longint      random_ts_offset = 0;
-bit          random_in_reset = 1'b0;
 int          random_apb_checked = 0;
 int          random_apb_refused = 0;
-int          random_swaps_placed = 0;
 int          random_reset_state = -1;
 int          random_table_reads = 0;
 int          random_register_reads = 0;
@@ -223,7 +221,6 @@ task automatic reset_under_traffic(int aim);
                          (random_reset_state == 1) ? "lines_in_flight" : "idle"));
   if (burst_open) random_cover("reset_axi_outstanding");
 
-  random_in_reset = 1'b1;
   @(posedge clk);
   rst_n <= 1'b0;
   repeat (RANDOM_RESET_CYCLES - 1) @(posedge clk);
@@ -241,7 +238,6 @@ task automatic reset_under_traffic(int aim);
     test_fail($sformatf("first access after reset: ID 0x%08h, PSLVERR %0b", value, error));
   end
   random_cover("apb_first_cycle_after_reset");
-  random_in_reset = 1'b0;
 endtask
 
 // ----------------------------------------------------------------------------
@@ -299,7 +295,6 @@ task automatic run_random_phase(string folder);
                               item.sample));
         end
       end
-      random_swaps_placed++;
       if (!item.error) random_cover(item.data[7:4] != 0 ? "swap_at_frame" : "swap_at_line");
     end
     post_access(item);
