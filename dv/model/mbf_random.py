@@ -369,9 +369,21 @@ def draw_frame(rng, probe, tables, options):
     if options["storms"] > 0:
         starts = [i for i, spec in enumerate(specs) if spec.entry.comp_member == 0]
         at = int(rng.choice(starts))
-        storm = [Spec(draw_storm_entry(rng, probe), "storm") for _ in range(int(rng.integers(8, 14)))]
+        count = int(rng.integers(8, 14))
+        storm = [Spec(draw_storm_entry(rng, probe), "storm") for _ in range(count)]
         specs[at:at] = storm
         options["storms"] -= 1
+    if options.get("group_storm"):
+        starts = [i for i, spec in enumerate(specs) if spec.entry.comp_member == 0]
+        at = int(rng.choice(starts))
+        size = int(rng.integers(4, 9))
+        members = [draw_storm_entry(rng, probe) for _ in range(size)]
+        for member, entry in enumerate(members):
+            entry.length, entry.decimation = members[0].length, members[0].decimation
+            entry.depth_step = 0x2000
+            entry.comp_members_minus_one, entry.comp_member = size - 1, member
+            entry.comp_weight = max(1, 128 // size)
+        specs[at:at] = [Spec(entry, "group_storm") for entry in members]
     for _ in range(int(rng.integers(0, 3))):
         position = int(rng.integers(1, len(specs)))
         if specs[position].kind in ("beam", "tap"):
@@ -770,8 +782,12 @@ class Phase:
                 prev_spec, prev_time = previous
                 length = max(prev_spec.entry.length, 1)
                 legal = max(length + SWITCH, MIN_INTERVAL)
+                last_member = spec.entry.comp_member == spec.entry.comp_members_minus_one
                 if prev_spec.kind == "storm" and spec.kind == "storm":
                     interval = storm_spacing
+                elif prev_spec.kind == "group_storm" and spec.kind == "group_storm" \
+                        and not last_member:
+                    interval = max(storm_spacing, 3)
                 else:
                     interval = legal + int(rng.choice([0, 0, 5, 40, 300, 1500]))
                     if early_budget > 0 and rng.random() < 0.2 and spec.kind != "storm":
@@ -782,9 +798,11 @@ class Phase:
                 first_ptr, _, _ = spans[index]
                 lag_free = front_free - RING_SAMPLES + RING_MARGIN - first_ptr
                 interval = max(interval, lag_free - prev_time)
-                if spec.kind != "storm" and len(starts) >= 3:
+                rejectable = spec.kind == "storm" or (spec.kind == "group_storm"
+                                                      and not last_member)
+                if not rejectable and len(starts) >= 3:
                     interval = max(interval, starts[-3] - prev_time)
-                if prev_spec.kind == "storm" and spec.kind != "storm":
+                if prev_spec.kind in ("storm", "group_storm") and not rejectable:
                     interval = max(interval, 600 * 16)
                 if number in (quiet_at, gap_at):
                     interval = max(interval, max(self.front_end) - prev_time + 4000)
@@ -795,8 +813,10 @@ class Phase:
             self.starts.append(start)
             front_free = max(start + max(entry.length, 1), time + last_ptr + 24)
             self.front_end.append(front_free)
+            last_member = entry.comp_member == entry.comp_members_minus_one
             self.triggers.append(dict(sample=time, desc=descriptor, entry=index,
-                                      storm=spec.kind == "storm"))
+                                      storm=spec.kind == "storm" or
+                                      (spec.kind == "group_storm" and not last_member)))
             previous = (spec, time)
         self.end = front_free + 2000
 
@@ -1149,6 +1169,7 @@ def generate(seed, out, build=None):
         options = dict(tx_kinds=list(TX_KINDS), long_lines=1 if number == 0 else 0,
                        quiet=number == 0 and seed % 3 == 2,
                        big_group=number == 0, storms=1 if number == 0 else 0, missed=number == 1,
+                       group_storm=number == 1,
                        foreign=2, early=3, overrange=2, gaps=1, slot_end=bool(rng.random() < 0.3),
                        desc_base=int(rng.integers(0, 251)))
         phase = Phase(rng, kind, options, build, seed)
@@ -1172,7 +1193,8 @@ def generate(seed, out, build=None):
             counts[key] = counts.get(key, 0) + 1
         phase.summary.update(triggers=len(phase.triggers), descriptors=len(phase.expected),
                              outcomes=counts, swaps=phase.swaps, axi=axi,
-                             gaps=sorted(phase.gaps), cycles=phase.end - phase.triggers[0]["sample"],
+                             gaps=sorted(phase.gaps),
+                             cycles=phase.end - phase.triggers[0]["sample"],
                              tx=sorted({s.entry.tx_model for s in phase.specs}),
                              decimations=sorted({s.entry.decimation for s in phase.specs}),
                              groups=sorted({s.entry.comp_members_minus_one + 1

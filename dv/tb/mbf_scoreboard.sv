@@ -629,6 +629,7 @@ module mbf_scoreboard
   bit            tap_slot_seen [NUM_TAP_CHANNELS];
   logic [31:0]   found_events = '0;
   int            last_checked_trigger = -1;
+  int            busy_first    [int];
   int            found_complete = 0;
   int            found_dropped = 0;
 
@@ -716,6 +717,46 @@ module mbf_scoreboard
     found_dropped = 0;
     foreach (scan_triggers[t]) scan_triggers[t].rejected = 1'b0;
 
+    // Timestamp offset from the first descriptor that lies near a trigger
+    for (int n = first_line; n < lines.size() && !offset_known; n++) begin
+      if (is_busy(lines[n].desc)) continue;
+      foreach (model_lines[m]) begin
+        longint step = longint'(lines[n].desc.timestamp) -
+            (scan_triggers[model_lines[m].trigger].sample + offset_guess);
+        if (step >= -3 && step <= 3) begin
+          offset = longint'(lines[n].desc.timestamp) - scan_triggers[model_lines[m].trigger].sample;
+          offset_known = 1'b1;
+          break;
+        end
+      end
+    end
+
+    // BUSY runs, each placed by the timestamp of its first trigger
+    busy_first.delete();
+    for (int n = first_line; n < lines.size(); n++) begin
+      int first = -1;
+      int rejects = int'(lines[n].desc.overrange_count);
+      busy_first[n] = -1;
+      if (!is_busy(lines[n].desc)) continue;
+      foreach (scan_triggers[t]) begin
+        if (first < 0 && scan_triggers[t].sample + offset == longint'(lines[n].desc.timestamp))
+          first = t;
+      end
+      if (first < 0 || rejects == 0 || first + rejects > scan_triggers.size()) begin
+        fail($sformatf("line %0d: BUSY run of %0d at timestamp %0d matches no run of triggers", n,
+                       rejects, lines[n].desc.timestamp));
+        continue;
+      end
+      busy_first[n] = first;
+      for (int t = first; t < first + rejects; t++) begin
+        if (!scan_triggers[t].storm) begin
+          fail($sformatf("line %0d: BUSY run of %0d takes trigger %0d outside a storm", n, rejects,
+                         t));
+        end
+        scan_triggers[t].rejected = 1'b1;
+      end
+    end
+
     for (int n = first_line; n < lines.size(); n++) begin
       line_record_t record = lines[n];
       model_line_t  want;
@@ -738,31 +779,23 @@ module mbf_scoreboard
       if (record.desc.flags[3]) found_events[EVENT_FILTER_SATURATED] = 1'b1;
       matched.push_back(-1);
 
-      // BUSY run
+      // BUSY run, placed by the pre-pass
       if (is_busy(record.desc)) begin
         int rejects = int'(record.desc.overrange_count);
-        int first = last_trigger + 1;
+        int first = busy_first[n];
         busy_runs++;
-        if (n == first_line || is_busy(lines[n-1].desc)) begin
+        if (n == first_line || is_busy(lines[n-1].desc) || matched[$-1] < 0) begin
           fail($sformatf("line %0d: BUSY descriptor not after a line or token", n));
-        end
-        if (rejects == 0 || first + rejects > scan_triggers.size()) begin
-          fail($sformatf("line %0d: BUSY run of %0d after trigger %0d", n, rejects, last_trigger));
-          continue;
-        end
-        for (int t = first; t < first + rejects; t++) begin
-          if (!scan_triggers[t].storm) begin
-            fail($sformatf("line %0d: BUSY run of %0d takes trigger %0d outside a storm", n,
-                           rejects, t));
+        end else if (first >= 0) begin
+          model_line_t previous = model_lines[matched[$-1]];
+          bit in_group = previous.grouped && first - 1 >= previous.trigger - previous.members + 1 &&
+              first - 1 < previous.trigger;
+          if (previous.trigger != first - 1 && !in_group) begin
+            fail($sformatf("line %0d: BUSY run from trigger %0d follows trigger %0d's descriptor",
+                           n, first, previous.trigger));
           end
-          scan_triggers[t].rejected = 1'b1;
         end
-        if (offset_known && longint'(record.desc.timestamp) != scan_triggers[first].sample +
-            offset) begin
-          fail($sformatf("line %0d: BUSY timestamp %0d, first rejected trigger at %0d", n,
-                         record.desc.timestamp, scan_triggers[first].sample + offset));
-        end
-        if (int'(record.desc.index) != scan_triggers[first].index) begin
+        if (first >= 0 && int'(record.desc.index) != scan_triggers[first].index) begin
           fail($sformatf("line %0d: BUSY index %0d, expected %0d", n, record.desc.index,
                          scan_triggers[first].index));
         end
@@ -770,14 +803,8 @@ module mbf_scoreboard
             record.desc.members != 1) begin
           fail($sformatf("line %0d: BUSY descriptor %s", n, descriptor_text(record.desc)));
         end
-        while (next < model_lines.size() && model_lines[next].trigger < first + rejects) begin
-          if (model_lines[next].trigger < first) begin
-            fail($sformatf("line %0d: expected descriptor of trigger %0d is missing", n,
-                           model_lines[next].trigger));
-          end
-          next++;
-        end
-        last_trigger = first + rejects - 1;
+        if (first >= 0 && first + rejects - 1 > last_trigger) last_trigger = first + rejects - 1;
+        matched[$] = -2;
         continue;
       end
 
@@ -787,9 +814,8 @@ module mbf_scoreboard
         int found = -1;
         for (int m = next; m < model_lines.size() && found < 0; m++) begin
           longint step = longint'(record.desc.timestamp) -
-              (scan_triggers[model_lines[m].trigger].sample + (offset_known ? offset :
-                                                               offset_guess));
-          if (step == 0 || (!offset_known && step >= -3 && step <= 3)) found = m;
+              (scan_triggers[model_lines[m].trigger].sample + offset);
+          if (step == 0 && !scan_triggers[model_lines[m].trigger].rejected) found = m;
         end
         if (found < 0) begin
           fail($sformatf("line %0d: descriptor with no expected line (%s)", n,
@@ -797,16 +823,23 @@ module mbf_scoreboard
           continue;
         end
         for (int m = next; m < found; m++) begin
+          if (scan_triggers[model_lines[m].trigger].rejected) continue;
           fail($sformatf("line %0d: expected descriptor of trigger %0d (cause %s) is missing", n,
                          model_lines[m].trigger, model_lines[m].cause.name()));
         end
         want = model_lines[found];
         matched[$] = found;
         next = found + 1;
-        last_trigger = want.trigger;
-        if (!offset_known) begin
-          offset = longint'(record.desc.timestamp) - scan_triggers[want.trigger].sample;
-          offset_known = 1'b1;
+        if (want.trigger > last_trigger) last_trigger = want.trigger;
+
+        // A group that lost a member to a BUSY run is a COMPOUND drop
+        if (want.grouped) begin
+          for (int t = want.trigger - want.members + 1; t < want.trigger; t++) begin
+            if (t >= 0 && scan_triggers[t].rejected) begin
+              want.state = DESC_DROPPED;
+              want.cause = DROP_COMPOUND;
+            end
+          end
         end
       end
       if (int'(record.desc.index) != want.index) begin
@@ -894,14 +927,13 @@ module mbf_scoreboard
     end
   endfunction
 
-  // A bus error on the line turns a complete line into an AXI drop and may
-  // come before an upstream cause. Under heavy backpressure a full FIFO may
-  // drop any line that would be complete.
+  // A bus error on the line turns a complete line into an AXI drop, unless an
+  // upstream cause comes first. Under heavy backpressure a full FIFO may drop
+  // any line that would be complete.
   function automatic bit outcome_allowed(line_record_t record, model_line_t want);
     bit axi = record.open_error || record.data_error;
     if (record.desc.state == DESC_COMPLETE) return want.state == DESC_COMPLETE && !axi;
     if (record.desc.state != DESC_DROPPED) return 1'b0;
-    if (record.open_error) return record.desc.cause == DROP_AXI;
     if (axi && record.desc.cause == DROP_AXI) return 1'b1;
     if (bus_stress && want.state == DESC_COMPLETE && record.desc.cause == DROP_OVERFLOW)
       return 1'b1;
