@@ -415,19 +415,9 @@ class Expected:
 
 
 def line_outcome(values, flags, timestamp, entry, tables, build):
-    """Model line with a DELAY drop for a fraction above the applied range too."""
-    result = bm.line(values, flags, timestamp, entry, tables, build.has_wave_tx,
-                     build.accept_cutoff)
-    if entry.tap:
-        return result
-    count = max(entry.length, 1)
-    zone = np.arange(count) // bm.ZONE
-    weights = bm.zone_weights(entry, tables, build.accept_cutoff)
-    active = (weights[zone] != 0) | (weights[zone + 1] != 0)
-    high = np.nonzero((active & (result.frac > bm.FRAC_MAX)).any(axis=(1, 2)))[0]
-    if len(high) and high[0] < result.cause_sample:
-        result.cause, result.cause_sample = bm.DROP_DELAY, int(high[0])
-    return result
+    """Model line of one trigger with the build's options."""
+    return bm.line(values, flags, timestamp, entry, tables, build.has_wave_tx,
+                   build.accept_cutoff)
 
 
 def walk_decision(position, descriptor, entry_at, frame, build):
