@@ -66,15 +66,15 @@ module mbf_axi_slave_mem
     bit         used;
   } aimed_error_t;
 
-  aimed_error_t          aimed              [$];
-  longint                aim_tolerance = 3;
-  logic [AXI_ADDR_W-1:0] ring_base = '0;
-  int unsigned           slot_stride = 0;
-  int unsigned           slot_count = 1;
-  logic [AXI_ADDR_W-1:0] desc_base = '0;
-  longint                slot_timestamp     [int unsigned];
-  int                    slot_bursts        [int unsigned];
-  int unsigned           aimed_hits = 0;
+  aimed_error_t                  aimed             [$];
+  longint                        aim_tolerance = 3;
+  logic         [AXI_ADDR_W-1:0] ring_base = '0;
+  int unsigned                   slot_stride = 0;
+  int unsigned                   slot_count = 1;
+  logic         [AXI_ADDR_W-1:0] desc_base = '0;
+  longint                        slot_timestamp    [int unsigned];
+  int                            slot_bursts       [int unsigned];
+  int unsigned                   aimed_hits = 0;
 
   // --------------------------------------------------------------------------
   // State
@@ -143,8 +143,8 @@ module mbf_axi_slave_mem
     if (slot_count == 0) return AXI_RESP_OKAY;
     offset = longint'(addr) - longint'(desc_base);
     if (offset >= 0 && offset < longint'(slot_count) * DESC_BYTES) begin
-      descriptor_t  desc = decode_descriptor(data);
-      int unsigned  slot = int'(offset / DESC_BYTES);
+      descriptor_t desc = decode_descriptor(data);
+      int unsigned slot = int'(offset / DESC_BYTES);
       if (desc.state == DESC_IN_PROGRESS) begin
         slot_timestamp[slot] = longint'(desc.timestamp);
         slot_bursts[slot] = 0;
@@ -167,8 +167,9 @@ module mbf_axi_slave_mem
       if (!slot_timestamp.exists(slot)) return AXI_RESP_OKAY;
       foreach (aimed[i]) begin
         if (aimed[i].used || aimed[i].kind != AIM_DATA) continue;
-        if (timestamp_near(slot_timestamp[slot], aimed[i].timestamp) &&
-            slot_bursts[slot] == aimed[i].burst) begin
+        if (timestamp_near(
+                slot_timestamp[slot], aimed[i].timestamp
+            ) && slot_bursts[slot] == aimed[i].burst) begin
           aimed[i].used = 1'b1;
           aimed_hits++;
           slot_bursts[slot]++;
@@ -198,9 +199,11 @@ module mbf_axi_slave_mem
   // Name of an aimed error that was answered, empty while it waits
   function automatic string aim_hit_name(int i);
     if (!aimed[i].used) return "";
-    return $sformatf("%s_%s", (aimed[i].kind == AIM_DATA) ? "data" :
-                     (aimed[i].kind == AIM_OPEN) ? "open" : "final",
-                     (aimed[i].resp == AXI_RESP_DECERR) ? "decerr" : "slverr");
+    return $sformatf(
+        "%s_%s",
+        (aimed[i].kind == AIM_DATA) ? "data" : (aimed[i].kind == AIM_OPEN) ? "open" : "final",
+        (aimed[i].resp == AXI_RESP_DECERR) ? "decerr" : "slverr"
+    );
   endfunction
 
   function automatic bit timestamp_near(longint seen, longint wanted);
@@ -266,15 +269,15 @@ module mbf_axi_slave_mem
         beat = beats.pop_front();
         expect_last = (bursts[0].beats_done == bursts[0].len);
         if (bursts[0].beats_done == 0 && aimed.size() > 0 && !bursts[0].error) begin
-          bursts[0].resp = aimed_response(bursts[0].addr, beat.data);
+          bursts[0].resp  = aimed_response(bursts[0].addr, beat.data);
           bursts[0].error = (bursts[0].resp != AXI_RESP_OKAY);
         end
         entry.cycle = cycle;
         entry.burst = bursts[0].burst;
-        entry.beat = bursts[0].beats_done;
-        entry.addr = bursts[0].addr + AXI_ADDR_W'(bursts[0].beats_done * AXI_STRB_W);
-        entry.data = beat.data;
-        entry.strb = beat.strb;
+        entry.beat  = bursts[0].beats_done;
+        entry.addr  = bursts[0].addr + AXI_ADDR_W'(bursts[0].beats_done * AXI_STRB_W);
+        entry.data  = beat.data;
+        entry.strb  = beat.strb;
         entry.error = bursts[0].error;
         image.write_beat(entry);
         beat_count++;
@@ -293,7 +296,7 @@ module mbf_axi_slave_mem
           response_t response;
           response.id   = bursts[0].id;
           response.resp = bursts[0].resp;
-          response.due = cycle + longint'(response_latency);
+          response.due  = cycle + longint'(response_latency);
           if (response_jitter > 0) response.due += longint'($urandom_range(response_jitter));
           if (bursts[0].error) error_responses++;
           pending.push_back(response);

@@ -117,18 +117,21 @@ module mbf_scoreboard
             record.beats = (record.had_in_progress && beats.exists(slot)) ? beats[slot] : 0;
             if (record.had_in_progress) begin
               record.opening = opened[slot];
-              for (int unsigned w = 0; w < record.desc.sample_count * NUM_BEAMS &&
-                   words[slot].exists(w); w++) begin
+              for (
+                  int unsigned w = 0;
+                  w < record.desc.sample_count * NUM_BEAMS && words[slot].exists(w);
+                  w++
+              ) begin
                 record.words.push_back(words[slot][w]);
               end
             end
             lines.push_back(record);
-            open_line[slot] = 1'b0;
+            open_line[slot]  = 1'b0;
             open_error[slot] = 1'b0;
             data_error[slot] = 1'b0;
           end
         end else if (addr >= longint'(ring_base) && addr < ring_end && slot_stride > 0) begin
-          data_error[int'((addr - longint'(ring_base)) / slot_stride)] = 1'b1;
+          data_error[int'((addr-longint'(ring_base))/slot_stride)] = 1'b1;
         end
         continue;
       end
@@ -168,7 +171,7 @@ module mbf_scoreboard
             end
           end
           lines.push_back(record);
-          open_line[slot] = 1'b0;
+          open_line[slot]  = 1'b0;
           open_error[slot] = 1'b0;
         end else begin
           fail($sformatf("descriptor with state %0d at 0x%08h", desc.state, write.addr));
@@ -588,15 +591,15 @@ module mbf_scoreboard
   // --------------------------------------------------------------------------
   // The generator gives every trigger and the descriptors that the bit-true
   // model expects, each tagged with its trigger. A BUSY descriptor takes the
-  // run of triggers after the one of the descriptor before it, which must be
-  // triggers of a storm, and their expected descriptors go.
+  // run of storm triggers that starts at its timestamp, and their expected
+  // descriptors go.
   typedef struct {
     longint sample;
-    bit     storm;
-    int     index;
-    bit     line;
-    int     length;
-    bit     rejected;
+    bit             storm;
+    int             index;
+    bit             line;
+    int             length;
+    bit             rejected;
   } scan_trigger_t;
 
   typedef struct {
@@ -614,24 +617,24 @@ module mbf_scoreboard
     logic [31:0] lanes[$];
   } model_line_t;
 
-  scan_trigger_t scan_triggers [$];
-  model_line_t   model_lines   [$];
-  bit            bus_stress = 1'b0;
+  scan_trigger_t        scan_triggers             [               $];
+  model_line_t          model_lines               [               $];
+  bit                   bus_stress = 1'b0;
 
   // Outcome counts of the last check, for the cover points
-  int            seen_causes   [int];
-  int            busy_runs = 0;
-  int            desc_errors = 0;
-  int            axi_marked = 0;
-  int            early_lines = 0;
-  int            group_sizes   [int];
-  int            decimations   [int];
-  bit            tap_slot_seen [NUM_TAP_CHANNELS];
-  logic [31:0]   found_events = '0;
-  int            last_checked_trigger = -1;
-  int            busy_first    [int];
-  int            found_complete = 0;
-  int            found_dropped = 0;
+  int                   seen_causes               [int];
+  int                   busy_runs = 0;
+  int                   desc_errors = 0;
+  int                   axi_marked = 0;
+  int                   early_lines = 0;
+  int                   group_sizes               [int];
+  int                   decimations               [int];
+  bit                   tap_slot_seen             [NUM_TAP_CHANNELS];
+  logic          [31:0] found_events = '0;
+  int                   last_checked_trigger = -1;
+  int                   busy_first                [int];
+  int                   found_complete = 0;
+  int                   found_dropped = 0;
 
   function automatic void add_scan_trigger(longint sample, bit storm, int index, bit line,
                                            int length);
@@ -654,8 +657,21 @@ module mbf_scoreboard
       fail($sformatf("cannot open %s", name));
       return;
     end
-    while ($fscanf(handle, " D %d %d %d %d %d %d %d %d %d %d %d", trigger, state, cause, samples,
-                   words, overrange, members, beams, tap, index, grouped) == 11) begin
+    while ($fscanf(
+        handle,
+        " D %d %d %d %d %d %d %d %d %d %d %d",
+        trigger,
+        state,
+        cause,
+        samples,
+        words,
+        overrange,
+        members,
+        beams,
+        tap,
+        index,
+        grouped
+    ) == 11) begin
       m.trigger = trigger;
       m.state = state;
       m.cause = drop_cause_e'(cause);
@@ -702,8 +718,8 @@ module mbf_scoreboard
     int     last_trigger = -1;
     longint offset = 0;
     bit     offset_known = 1'b0;
-    int     matched[$];
-    bit     early[$];
+    int     matched             [$];
+    bit     early               [$];
 
     seen_causes.delete();
     group_sizes.delete();
@@ -743,15 +759,19 @@ module mbf_scoreboard
           first = t;
       end
       if (first < 0 || rejects == 0 || first + rejects > scan_triggers.size()) begin
-        fail($sformatf("line %0d: BUSY run of %0d at timestamp %0d matches no run of triggers", n,
-                       rejects, lines[n].desc.timestamp));
+        fail($sformatf(
+             "line %0d: BUSY run of %0d at timestamp %0d matches no run of triggers",
+             n,
+             rejects,
+             lines[n].desc.timestamp
+             ));
         continue;
       end
       busy_first[n] = first;
       for (int t = first; t < first + rejects; t++) begin
         if (!scan_triggers[t].storm) begin
-          fail($sformatf("line %0d: BUSY run of %0d takes trigger %0d outside a storm", n, rejects,
-                         t));
+          fail($sformatf(
+               "line %0d: BUSY run of %0d takes trigger %0d outside a storm", n, rejects, t));
         end
         scan_triggers[t].rejected = 1'b1;
       end
@@ -791,13 +811,21 @@ module mbf_scoreboard
           bit in_group = previous.grouped && first - 1 >= previous.trigger - previous.members + 1 &&
               first - 1 < previous.trigger;
           if (previous.trigger != first - 1 && !in_group) begin
-            fail($sformatf("line %0d: BUSY run from trigger %0d follows trigger %0d's descriptor",
-                           n, first, previous.trigger));
+            fail($sformatf(
+                 "line %0d: BUSY run from trigger %0d follows trigger %0d's descriptor",
+                 n,
+                 first,
+                 previous.trigger
+                 ));
           end
         end
         if (first >= 0 && int'(record.desc.index) != scan_triggers[first].index) begin
-          fail($sformatf("line %0d: BUSY index %0d, expected %0d", n, record.desc.index,
-                         scan_triggers[first].index));
+          fail($sformatf(
+               "line %0d: BUSY index %0d, expected %0d",
+               n,
+               record.desc.index,
+               scan_triggers[first].index
+               ));
         end
         if (record.had_in_progress || record.desc.sample_count != 0 || record.desc.beams != 1 ||
             record.desc.members != 1) begin
@@ -818,14 +846,18 @@ module mbf_scoreboard
           if (step == 0 && !scan_triggers[model_lines[m].trigger].rejected) found = m;
         end
         if (found < 0) begin
-          fail($sformatf("line %0d: descriptor with no expected line (%s)", n,
-                         descriptor_text(record.desc)));
+          fail($sformatf(
+               "line %0d: descriptor with no expected line (%s)", n, descriptor_text(record.desc)));
           continue;
         end
         for (int m = next; m < found; m++) begin
           if (scan_triggers[model_lines[m].trigger].rejected) continue;
-          fail($sformatf("line %0d: expected descriptor of trigger %0d (cause %s) is missing", n,
-                         model_lines[m].trigger, model_lines[m].cause.name()));
+          fail($sformatf(
+               "line %0d: expected descriptor of trigger %0d (cause %s) is missing",
+               n,
+               model_lines[m].trigger,
+               model_lines[m].cause.name()
+               ));
         end
         want = model_lines[found];
         matched[$] = found;
@@ -843,8 +875,13 @@ module mbf_scoreboard
         end
       end
       if (int'(record.desc.index) != want.index) begin
-        fail($sformatf("line %0d: table index %0d, expected %0d (trigger %0d)", n,
-                       record.desc.index, want.index, want.trigger));
+        fail($sformatf(
+             "line %0d: table index %0d, expected %0d (trigger %0d)",
+             n,
+             record.desc.index,
+             want.index,
+             want.trigger
+             ));
       end
 
       // Outcome, with the bus errors that the log shows on this line
@@ -854,15 +891,22 @@ module mbf_scoreboard
         fail($sformatf("line %0d: data after an in-progress descriptor error", n));
       end
       if (!outcome_allowed(record, want)) begin
-        fail($sformatf("line %0d (trigger %0d): %s, model %s %s%s", n, want.trigger,
-                       descriptor_text(record.desc), (want.state == DESC_COMPLETE) ?
-                       "complete" : "dropped", cause.name(),
-                       (record.open_error || record.data_error) ? " with an AXI error" : ""));
+        fail($sformatf(
+             "line %0d (trigger %0d): %s, model %s %s%s",
+             n,
+             want.trigger,
+             descriptor_text(
+                 record.desc
+             ),
+             (want.state == DESC_COMPLETE) ? "complete" : "dropped",
+             cause.name(),
+             (record.open_error || record.data_error) ? " with an AXI error" : ""
+             ));
         continue;
       end
       if (want.grouped && record.desc.members != want.members) begin
-        fail($sformatf("line %0d: %0d members, expected %0d", n, record.desc.members,
-                       want.members));
+        fail($sformatf("line %0d: %0d members, expected %0d", n, record.desc.members, want.members
+             ));
       end
       if (record.desc.state != DESC_COMPLETE) continue;
       if (!want.tap) group_sizes[want.members] = 1;
@@ -870,32 +914,48 @@ module mbf_scoreboard
       // Whole line, word for word
       if (record.desc.out_mode != (want.tap ? OUT_TAP : OUT_BEAM) ||
           (!want.tap && record.desc.beams != want.beams)) begin
-        fail($sformatf("line %0d: mode %0d with %0d beams, expected %0d with %0d", n,
-                       record.desc.out_mode, record.desc.beams, want.tap, want.beams));
+        fail($sformatf(
+             "line %0d: mode %0d with %0d beams, expected %0d with %0d",
+             n,
+             record.desc.out_mode,
+             record.desc.beams,
+             want.tap,
+             want.beams
+             ));
       end
       if (int'(record.desc.sample_count) != want.samples) begin
-        fail($sformatf("line %0d: %0d samples, expected %0d", n, record.desc.sample_count,
-                       want.samples));
+        fail($sformatf(
+             "line %0d: %0d samples, expected %0d", n, record.desc.sample_count, want.samples));
         continue;
       end
-      if (record.beats != line_beats(want.tap ? OUT_TAP : OUT_BEAM, want.beams, want.samples))
-      begin
+      if (record.beats != line_beats(want.tap ? OUT_TAP : OUT_BEAM, want.beams, want.samples)) begin
         fail($sformatf("line %0d: %0d data beats for %0d samples", n, record.beats, want.samples));
       end
       if (!want.grouped && int'(record.desc.overrange_count) != want.overrange) begin
-        fail($sformatf("line %0d: overrange count %0d, expected %0d", n,
-                       record.desc.overrange_count, want.overrange));
+        fail($sformatf(
+             "line %0d: overrange count %0d, expected %0d",
+             n,
+             record.desc.overrange_count,
+             want.overrange
+             ));
       end
       if (!want.grouped && record.desc.flags[1] != (want.overrange != 0)) begin
-        fail($sformatf("line %0d: overrange flag %0b with count %0d", n, record.desc.flags[1],
-                       want.overrange));
+        fail($sformatf(
+             "line %0d: overrange flag %0b with count %0d", n, record.desc.flags[1], want.overrange
+             ));
       end
       for (int k = 0; k < want.lanes.size(); k++) begin
         if (k >= record.words.size() || record.words[k] !== want.lanes[k]) begin
           fail($sformatf(
-               "line %0d (trigger %0d) sample %0d lane %0d: 0x%08h, model 0x%08h (%0d beats)", n,
-               want.trigger, k / want.words, k % want.words,
-               (k < record.words.size()) ? record.words[k] : 'x, want.lanes[k], record.beats));
+               "line %0d (trigger %0d) sample %0d lane %0d: 0x%08h, model 0x%08h (%0d beats)",
+               n,
+               want.trigger,
+               k / want.words,
+               k % want.words,
+               (k < record.words.size()) ? record.words[k] : 'x,
+               want.lanes[k],
+               record.beats
+               ));
           break;
         end
       end
@@ -906,9 +966,12 @@ module mbf_scoreboard
     // Descriptors still owed
     if (!truncated) begin
       for (; next < model_lines.size(); next++) begin
-        fail($sformatf("expected descriptor of trigger %0d (state %0d cause %0d) never written",
-                       model_lines[next].trigger, model_lines[next].state,
-                       model_lines[next].cause));
+        fail($sformatf(
+             "expected descriptor of trigger %0d (state %0d cause %0d) never written",
+             model_lines[next].trigger,
+             model_lines[next].state,
+             model_lines[next].cause
+             ));
       end
     end
 
@@ -920,9 +983,13 @@ module mbf_scoreboard
       if (m < 0 || model_lines[m].grouped || !scan_triggers[model_lines[m].trigger].line) continue;
       if (early[model_lines[m].trigger]) early_lines++;
       if (lines[n].desc.flags[0] != early[model_lines[m].trigger]) begin
-        fail($sformatf("line %0d (trigger %0d): early flag %0b, expected %0b", n,
-                       model_lines[m].trigger, lines[n].desc.flags[0],
-                       early[model_lines[m].trigger]));
+        fail($sformatf(
+             "line %0d (trigger %0d): early flag %0b, expected %0b",
+             n,
+             model_lines[m].trigger,
+             lines[n].desc.flags[0],
+             early[model_lines[m].trigger]
+             ));
       end
     end
   endfunction
@@ -952,8 +1019,8 @@ module mbf_scoreboard
       fail($sformatf("first descriptor has sequence %0d", record.desc.seq));
     end
     if (record.slot != expected_slot) begin
-      fail($sformatf("line %0d: descriptor in slot %0d, expected %0d", n, record.slot,
-                     expected_slot));
+      fail($sformatf("line %0d: descriptor in slot %0d, expected %0d", n, record.slot, expected_slot
+           ));
     end
     if (record.desc.state == DESC_COMPLETE && !record.had_in_progress) begin
       fail($sformatf("line %0d: complete without an in-progress descriptor", n));
@@ -976,14 +1043,23 @@ module mbf_scoreboard
                                    record.opening.members != record.desc.members ||
                                    record.opening.sample_count != 0 ||
                                    record.opening.flags != 0)) begin
-      fail($sformatf("line %0d: in-progress %s differs from final %s", n,
-                     descriptor_text(record.opening), descriptor_text(record.desc)));
+      fail($sformatf(
+           "line %0d: in-progress %s differs from final %s",
+           n,
+           descriptor_text(
+               record.opening
+           ),
+           descriptor_text(
+               record.desc
+           )
+           ));
     end
     if (!record.had_in_progress && record.beats != 0) begin
       fail($sformatf("line %0d: data without an in-progress descriptor", n));
     end
-    if (record.had_in_progress && record.desc.state == DESC_DROPPED &&
-        record.beats > line_beats(record.desc.out_mode, record.desc.beams, 65535)) begin
+    if (record.had_in_progress && record.desc.state == DESC_DROPPED && record.beats > line_beats(
+            record.desc.out_mode, record.desc.beams, 65535
+        )) begin
       fail($sformatf("line %0d: %0d beats under a drop", n, record.beats));
     end
   endfunction

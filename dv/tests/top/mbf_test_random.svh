@@ -9,12 +9,12 @@ localparam int RANDOM_SWAP_SLACK = 300;
 localparam int RANDOM_RESET_POLL = 20000;
 
 typedef struct {
-  string       kind;
-  longint      sample;
-  logic [31:0] addr;
-  logic [31:0] data;
-  logic [31:0] mask;
-  bit          error;
+  string          kind;
+  longint sample;
+  logic [31:0]    addr;
+  logic [31:0]    data;
+  logic [31:0]    mask;
+  bit             error;
 } scan_event_t;
 
 typedef struct {
@@ -27,16 +27,16 @@ typedef struct {
 
 scan_event_t random_events[$];
 apb_expect_t random_apb[$];
-longint      random_base = 0;
-longint      random_end = 0;
-longint      random_ts_offset = 0;
-int          random_apb_checked = 0;
-int          random_apb_refused = 0;
-int          random_reset_state = -1;
-int          random_table_reads = 0;
-int          random_register_reads = 0;
-int          random_refused_writes = 0;
-int          random_refused_reads = 0;
+longint random_base = 0;
+longint random_end = 0;
+longint random_ts_offset = 0;
+int random_apb_checked = 0;
+int random_apb_refused = 0;
+int random_reset_state = -1;
+int random_table_reads = 0;
+int random_register_reads = 0;
+int random_refused_writes = 0;
+int random_refused_reads = 0;
 logic [31:0] random_line_base = '0;
 logic [31:0] random_drop_base = '0;
 
@@ -58,7 +58,9 @@ task automatic read_axi_settings(string name);
   int    value;
   if (handle == 0) test_fail($sformatf("cannot open %s", name));
   u_axi.aimed.delete();
-  while ($fscanf(handle, " %s", key) == 1) begin
+  while ($fscanf(
+      handle, " %s", key
+  ) == 1) begin
     if (key == "error") begin
       string  kind;
       longint sample;
@@ -78,9 +80,8 @@ task automatic read_axi_settings(string name);
     endcase
   end
   $fclose(handle);
-  $display("RANDOM: AXI latency %0d+%0d, ready low %0d%%, %0d aimed errors",
-           u_axi.response_latency, u_axi.response_jitter, u_axi.ready_low_percent,
-           u_axi.aimed.size());
+  $display("RANDOM: AXI latency %0d+%0d, ready low %0d%%, %0d aimed errors", u_axi.response_latency,
+           u_axi.response_jitter, u_axi.ready_low_percent, u_axi.aimed.size());
   if (u_axi.response_latency == 0) random_cover("axi_latency_0");
   if (u_axi.response_latency >= 64) random_cover("axi_latency_64_or_more");
   if (u_axi.ready_low_percent > 0) random_cover("axi_ready_low");
@@ -94,12 +95,14 @@ task automatic read_schedule(string folder);
   random_events.delete();
   u_scoreboard.scan_triggers.delete();
   if (handle == 0) test_fail($sformatf("cannot open %s/schedule.txt", folder));
-  while ($fscanf(handle, " %s %d", kind, sample) == 2) begin
+  while ($fscanf(
+      handle, " %s %d", kind, sample
+  ) == 2) begin
     scan_event_t item;
-    item.kind = kind;
+    item.kind   = kind;
     item.sample = sample;
-    item.mask = '1;
-    item.error = 1'b0;
+    item.mask   = '1;
+    item.error  = 1'b0;
     case (kind)
       "T": begin
         int desc, storm, index, line, length;
@@ -165,9 +168,9 @@ endfunction
 // Responses in order; a read is judged on its mask
 task automatic collect_accesses();
   forever begin
-    logic [31:0] value;
-    bit          error;
-    apb_expect_t want;
+    logic        [31:0] value;
+    bit                 error;
+    apb_expect_t        want;
     while (random_apb.size() == 0) @(posedge clk);
     u_apb.apb_collect(value, error);
     want = random_apb.pop_front();
@@ -178,11 +181,21 @@ task automatic collect_accesses();
     if (want.write && error && want.error) random_refused_writes++;
     if (!want.write && error && want.error) random_refused_reads++;
     if (error != want.error) begin
-      tb_error($sformatf("APB %s 0x%05h: PSLVERR %0b, expected %0b", want.write ? "write" : "read",
-                         want.addr, error, want.error));
+      tb_error($sformatf(
+               "APB %s 0x%05h: PSLVERR %0b, expected %0b",
+               want.write ? "write" : "read",
+               want.addr,
+               error,
+               want.error
+               ));
     end else if (!want.write && !error && ((value ^ want.data) & want.mask) != 0) begin
-      tb_error($sformatf("APB read 0x%05h: 0x%08h, expected 0x%08h under mask 0x%08h", want.addr,
-                         value, want.data, want.mask));
+      tb_error($sformatf(
+               "APB read 0x%05h: 0x%08h, expected 0x%08h under mask 0x%08h",
+               want.addr,
+               value,
+               want.data,
+               want.mask
+               ));
     end else if (!want.write && error && value != 0) begin
       tb_error($sformatf("APB read 0x%05h returns 0x%08h with PSLVERR", want.addr, value));
     end
@@ -197,11 +210,11 @@ endtask
 // (aim 2). STATUS is read until it shows the aimed state, within a bound. An
 // AXI write open at the ports is noted on its own.
 task automatic reset_under_traffic(int aim);
-  logic [31:0] status;
-  logic [31:0] value;
-  bit          error;
-  bit          burst_open;
-  longint      start = cycle;
+  logic   [31:0] status;
+  logic   [31:0] value;
+  bit            error;
+  bit            burst_open;
+  longint        start = cycle;
   while (!u_apb.idle() || random_apb.size() > 0) @(posedge clk);
 
   // STATUS is polled until it shows the state aimed at, or for a while
@@ -209,7 +222,8 @@ task automatic reset_under_traffic(int aim);
     u_apb.apb_read(REG_STATUS, status);
     if (aim == 0 && status[2:0] != 0) break;
     if (aim == 1 && status[2:0] == 0 && status[8:4] != 0 && (awvalid || wvalid ||
-                                                              u_axi.outstanding > 0)) break;
+                                                              u_axi.outstanding > 0))
+      break;
     if (aim == 2 && status[8:0] == 0) break;
     if (cycle - start > RANDOM_RESET_POLL) break;
   end
@@ -217,8 +231,11 @@ task automatic reset_under_traffic(int aim);
   if (status[2:0] != 0) random_reset_state = 0;
   else if (status[8:4] != 0) random_reset_state = 1;
   else random_reset_state = 2;
-  random_cover($sformatf("reset_%s", (random_reset_state == 0) ? "lines_queued" :
-                         (random_reset_state == 1) ? "lines_in_flight" : "idle"));
+  random_cover($sformatf(
+               "reset_%s",
+               (random_reset_state == 0) ? "lines_queued" :
+                         (random_reset_state == 1) ? "lines_in_flight" : "idle"
+               ));
   if (burst_open) random_cover("reset_axi_outstanding");
 
   @(posedge clk);
@@ -244,21 +261,21 @@ endtask
 // One phase: programming, scan, and the check of what reached memory
 // ----------------------------------------------------------------------------
 task automatic run_random_phase(string folder);
-  logic [31:0] count;
-  logic [31:0] value;
-  int          next = 0;
-  bit          reset_done = 1'b0;
-  longint      quiet_since;
+  logic   [31:0] count;
+  logic   [31:0] value;
+  int            next = 0;
+  bit            reset_done = 1'b0;
+  longint        quiet_since;
 
   restart_log();
   u_scoreboard.bus_stress = 1'b0;
   random_line_base = '0;
   random_drop_base = '0;
   play_program({folder, "/program.txt"});
-  u_axi.ring_base = ring_base;
+  u_axi.ring_base   = ring_base;
   u_axi.slot_stride = slot_stride;
-  u_axi.slot_count = slot_count;
-  u_axi.desc_base = desc_base;
+  u_axi.slot_count  = slot_count;
+  u_axi.desc_base   = desc_base;
   u_axi.slot_timestamp.delete();
   u_axi.slot_bursts.delete();
   read_axi_settings({folder, "/axi.txt"});
@@ -291,8 +308,7 @@ task automatic run_random_phase(string folder);
       while (!u_apb.idle() || random_apb.size() > 0) begin
         @(posedge clk);
         if (adc_index > random_base + item.sample + RANDOM_SWAP_SLACK) begin
-          test_fail($sformatf("swap request at sample %0d held up by the APB queue",
-                              item.sample));
+          test_fail($sformatf("swap request at sample %0d held up by the APB queue", item.sample));
         end
       end
       if (!item.error) random_cover(item.data[7:4] != 0 ? "swap_at_frame" : "swap_at_line");
@@ -321,18 +337,25 @@ task automatic run_random_phase(string folder);
   // Counters, events and the interrupt
   read_reg(REG_LINE_COUNT, value);
   if (value != random_line_base + 32'(u_scoreboard.found_complete)) begin
-    tb_error($sformatf("LINE_COUNT %0d, loaded with %0d before %0d complete descriptors", value,
-                       random_line_base, u_scoreboard.found_complete));
+    tb_error($sformatf(
+             "LINE_COUNT %0d, loaded with %0d before %0d complete descriptors",
+             value,
+             random_line_base,
+             u_scoreboard.found_complete
+             ));
   end
   read_reg(REG_DROP_COUNT, value);
   if (value != random_drop_base + 32'(u_scoreboard.found_dropped)) begin
-    tb_error($sformatf("DROP_COUNT %0d, loaded with %0d before %0d dropped descriptors", value,
-                       random_drop_base, u_scoreboard.found_dropped));
+    tb_error($sformatf(
+             "DROP_COUNT %0d, loaded with %0d before %0d dropped descriptors",
+             value,
+             random_drop_base,
+             u_scoreboard.found_dropped
+             ));
   end
   read_reg(REG_EVENTS, value);
   if ((value & 32'h0001_FFFF) != u_scoreboard.found_events) begin
-    tb_error($sformatf("EVENTS 0x%08h, descriptors give 0x%08h", value,
-                        u_scoreboard.found_events));
+    tb_error($sformatf("EVENTS 0x%08h, descriptors give 0x%08h", value, u_scoreboard.found_events));
   end
   read_reg(REG_IRQ_PENDING, count);
   repeat (2) @(posedge clk);
