@@ -62,7 +62,10 @@ SCENES = linear_7m5_points convex_2m5_c1400_45deg phased_2m5_45deg_near \
          release_short_lines
 SCENE_DIR = build/scenes
 
-scenes: $(SCENES:%=$(SCENE_DIR)/%/expect.txt) $(SCENE_DIR)/min_linear_7m5_points/expect.txt
+RANDOM_SEEDS = 1 2 3 4
+
+scenes: $(SCENES:%=$(SCENE_DIR)/%/expect.txt) $(SCENE_DIR)/min_linear_7m5_points/expect.txt \
+        $(RANDOM_SEEDS:%=$(SCENE_DIR)/random_%/summary.json)
 
 $(SCENE_DIR)/%/expect.txt: dv/tests/cases/%.json $(wildcard dv/model/*.py)
 	$(PYTHON) dv/model/mbf_gen.py $< --out $(@D)
@@ -72,6 +75,9 @@ $(SCENE_DIR)/release_%/expect.txt: dv/tests/cases/release/%.json dv/tests/cases/
 
 $(SCENE_DIR)/min_linear_7m5_points/expect.txt: dv/tests/cases/linear_7m5_points.json $(wildcard dv/model/*.py)
 	$(PYTHON) dv/model/mbf_gen.py $< --minimal --out $(@D)
+
+$(SCENE_DIR)/random_%/summary.json: $(wildcard dv/model/*.py)
+	$(PYTHON) dv/model/mbf_random.py --seed $* --out $(@D)
 
 # ----------------------------------------------------------------------------
 # Elaboration by the synthesis tool's design rules

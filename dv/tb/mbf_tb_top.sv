@@ -592,6 +592,7 @@ module mbf_tb_top
   `include "mbf_test_perf.svh"
   `include "mbf_test_interval.svh"
   `include "mbf_test_release.svh"
+  `include "mbf_test_random.svh"
 
   initial begin
     longint unsigned limit;
@@ -628,6 +629,7 @@ module mbf_tb_top
       "window_drop":       test_window_drop();
       "reset_axi_burst":   test_reset_axi_burst();
       "release":           test_release();
+      "random":            test_random();
       default: begin
         bit found;
         run_perf_test(test_name, found);
