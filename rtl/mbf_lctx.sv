@@ -87,8 +87,9 @@ module mbf_lctx
   // --------------------------------------------------------------------------
   // Contexts
   // --------------------------------------------------------------------------
-  // While no tag is allocated, the reject fields of i_alloc_ctx carry the BUSY
-  // run of the newest line, so they are copied into that line's context.
+  // While no tag is allocated, the reject fields and the group skip of
+  // i_alloc_ctx carry the BUSY run of the newest line, so they are copied into
+  // that line's context.
   always_ff @(posedge i_clk) begin
     if (i_alloc && o_free_valid) begin
       ctx_r[o_free_tag] <= i_alloc_ctx;
@@ -96,6 +97,7 @@ module mbf_lctx
       ctx_r[newest_tag_r].rejects          <= i_alloc_ctx.rejects;
       ctx_r[newest_tag_r].reject_timestamp <= i_alloc_ctx.reject_timestamp;
       ctx_r[newest_tag_r].reject_index     <= i_alloc_ctx.reject_index;
+      ctx_r[newest_tag_r].group_skip       <= i_alloc_ctx.group_skip;
     end
   end
 

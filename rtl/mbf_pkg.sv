@@ -304,7 +304,17 @@ package mbf_pkg;
     logic early_trigger;
   } line_flags_t;
 
-  // Context fixed when the trigger is accepted
+  // Place of a line-table entry in a compounding group, from its word 0
+  typedef struct packed {
+    logic                    valid;
+    logic [COMP_COUNT_W-1:0] members_minus_one;
+    logic [COMP_COUNT_W-1:0] member;
+    line_len_t               length;
+    logic [DECIM_W-1:0]      decim_minus_one;
+  } group_place_t;
+
+  // Context fixed when the trigger is accepted. The BUSY run fields and the
+  // group skip keep following the sequencer while the line is the newest.
   typedef struct packed {
     seq_num_t    seq;
     line_index_t index;
@@ -316,6 +326,8 @@ package mbf_pkg;
     timestamp_t  reject_timestamp;
     line_index_t reject_index;
     logic [GAP_COUNT_W-1:0] adc_gaps;
+    group_place_t place;
+    logic [COMP_COUNT_W-1:0] group_skip;
   } line_ctx_t;
 
   // Status accumulated while the line is in flight
