@@ -97,6 +97,41 @@ module mbf_seq
   endfunction
 
   // --------------------------------------------------------------------------
+  // Compounding group places
+  // --------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic group_place_t place_of(line_entry_t entry);
+    /* verilator lint_on UNUSEDSIGNAL */
+    group_place_t place;
+    place.valid = HAS_COMPOUND && (entry.out_mode == OUT_BEAM)
+        && (entry.comp_members_minus_one != '0);
+    place.members_minus_one = entry.comp_members_minus_one;
+    place.member = entry.comp_member;
+    place.length = entry.length;
+    place.decim_minus_one = entry.decim_minus_one;
+    return place;
+  endfunction
+
+  // The place follows member m of its group once s places after m were taken
+  function automatic logic place_follows(group_place_t place, group_place_t previous,
+                                         logic [COMP_COUNT_W-1:0] skip);
+    place_follows = place.valid && previous.valid
+        && (place.members_minus_one == previous.members_minus_one)
+        && (place.length == previous.length)
+        && (place.decim_minus_one == previous.decim_minus_one)
+        && ((COMP_COUNT_W + 2)'(place.member) == (COMP_COUNT_W + 2)'(previous.member)
+            + (COMP_COUNT_W + 2)'(skip) + 1'b1);
+  endfunction
+
+  // Member m closes its group once s places after it were taken
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic place_closes(group_place_t place, logic [COMP_COUNT_W-1:0] skip);
+    /* verilator lint_on UNUSEDSIGNAL */
+    place_closes = (COMP_COUNT_W + 1)'(place.member) + (COMP_COUNT_W + 1)'(skip)
+        == (COMP_COUNT_W + 1)'(place.members_minus_one);
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Trigger intake
   // --------------------------------------------------------------------------
   trigger_t                    intake_r       [INTAKE_DEPTH];
@@ -138,80 +173,139 @@ module mbf_seq
   end
 
   // --------------------------------------------------------------------------
-  // Word 0 prefetch of the walk entry
+  // Word 0 of the walk entry
   // --------------------------------------------------------------------------
+  function automatic line_index_t following(line_index_t position);
+    if ((LINE_INDEX_W + 1)'(position) + 1'b1 >= i_cfg.frame_length) begin
+      following = '0;
+    end else begin
+      following = position + 1'b1;
+    end
+  endfunction
+
   line_index_t             walk_r;
   line_index_t             walk_nxt;
-  logic                    fetch_valid_r;
-  logic                    fetch_busy_r;
-  logic        [1:0][63:0] fetch_word_r;
-  logic                    invalidate;
+  line_index_t             walk_ahead;
+  line_index_t             restart_position;
+  logic                    read_valid_r;
+  line_index_t             read_index_r;
+  logic                    hold_valid_r;
+  logic        [1:0][63:0] hold_word_r;
+  logic                    one_valid_r;
+  line_index_t             one_index_r;
+  logic        [1:0][63:0] one_word_r;
+  logic                    read_hit;
+  logic                    one_hit;
+  logic        [1:0][63:0] walk_word;
+  logic                    word_ready;
 
-  // A write to word 0 of the walk entry that lands in the read-data cycle is
-  // already merged into the data. One that lands on a held prefetch forces a
-  // new read, yet a decision in that cycle may use the held words, because the
-  // write can only target a bank that is neither active nor pending.
-  assign invalidate     = decide || i_walk_we || (i_seq_lt_written && fetch_valid_r);
-  assign o_seq_lt_req   = !fetch_valid_r && !fetch_busy_r;
-  assign o_seq_lt_index = walk_r;
+  // Every decision reads the entry after the walk position, which is where
+  // the walk goes unless the decision restarts it, so the next decision takes
+  // its word straight from the table output. The read address never depends
+  // on the read data, which keeps the table path free of loops. The restart
+  // target is kept from the last decision made there, valid while the
+  // sequencer has read in every cycle since, because the table takes writes
+  // only in cycles without a sequencer read.
+  assign walk_ahead       = following(walk_r);
+  assign restart_position = following('0);
+  assign read_hit         = read_valid_r && (read_index_r == walk_r);
+  assign one_hit          = one_valid_r && (one_index_r == walk_r);
 
+  always_comb begin
+    if (read_hit) begin
+      walk_word = i_seq_lt_rdata;
+    end else if (hold_valid_r) begin
+      walk_word = hold_word_r;
+    end else begin
+      walk_word = one_word_r;
+    end
+  end
+
+  assign word_ready     = read_hit || hold_valid_r || one_hit;
+  assign o_seq_lt_req   = decide || !word_ready;
+  assign o_seq_lt_index = decide ? walk_ahead : walk_r;
+
+  // A write to word 0 of the walk entry in the read-data cycle is merged into
+  // the data by the register file. One that lands on a held word forces a new
+  // read.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fetch_valid_r <= 1'b0;
-      fetch_busy_r  <= 1'b0;
-    end else if (invalidate) begin
-      fetch_valid_r <= 1'b0;
-      fetch_busy_r  <= 1'b0;
+      read_valid_r <= 1'b0;
+      read_index_r <= '0;
+      hold_valid_r <= 1'b0;
+      one_valid_r  <= 1'b0;
+      one_index_r  <= '0;
+    end else if (i_walk_we) begin
+      read_valid_r <= 1'b0;
+      hold_valid_r <= 1'b0;
+      one_valid_r  <= 1'b0;
     end else begin
-      fetch_busy_r <= o_seq_lt_req;
-      if (fetch_busy_r) begin
-        fetch_valid_r <= 1'b1;
+      read_valid_r <= o_seq_lt_req;
+      read_index_r <= o_seq_lt_index;
+      if (decide) begin
+        hold_valid_r <= (walk_nxt == walk_r);
+      end else begin
+        hold_valid_r <= read_hit || (hold_valid_r && !i_seq_lt_written);
+      end
+      if (decide && (walk_r == restart_position)) begin
+        one_valid_r <= 1'b1;
+        one_index_r <= walk_r;
+      end else if (!o_seq_lt_req) begin
+        one_valid_r <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (fetch_busy_r) begin
-      fetch_word_r <= i_seq_lt_rdata;
+    if (decide || read_hit) begin
+      hold_word_r <= walk_word;
+    end
+    if (decide && (walk_r == restart_position)) begin
+      one_word_r <= walk_word;
     end
   end
 
   // --------------------------------------------------------------------------
   // Decision
   // --------------------------------------------------------------------------
-  logic                        queue_room;
-  logic                        accept;
-  logic                        reject;
-  logic                        boundary_line;
-  logic                        boundary_frame;
-  bank_set_t                   apply;
-  bank_set_t                   banks;
-  logic                        line_bank;
+  logic                         queue_room;
+  logic                         accept;
+  logic                         reject;
+  logic                         boundary_line;
+  logic                         boundary_frame;
+  bank_set_t                    apply;
+  bank_set_t                    banks;
+  logic                         line_bank;
   /* verilator lint_off UNUSEDSIGNAL */
-  line_entry_t                 entry_active;
+  line_entry_t                  entry_active;
   /* verilator lint_on UNUSEDSIGNAL */
-  line_entry_t                 entry_walk;
-  line_entry_t                 entry_zero;
-  line_entry_t                 entry_used;
-  logic                        restart;
-  logic                        mismatch;
-  logic                        aliased;
-  line_index_t                 index;
-  drop_cause_e                 cause;
-  logic                        early;
-  logic        [   TIME_W-1:0] since_previous;
-  logic        [QUEUE_PTR_W:0] queue_count_r;
-  seq_num_t                    seq_r;
-  timestamp_t                  previous_ts_r;
-  line_len_t                   previous_len_r;
-  logic                        previous_valid_r;
-  line_ctx_t                   new_ctx;
-  line_ctx_t                   tail_ctx_r;
+  line_entry_t                  entry_walk;
+  line_entry_t                  entry_zero;
+  line_entry_t                  entry_used;
+  logic                         restart;
+  logic                         mismatch;
+  logic                         aliased;
+  line_index_t                  index;
+  drop_cause_e                  cause;
+  logic                         early;
+  logic         [   TIME_W-1:0] since_previous;
+  logic         [QUEUE_PTR_W:0] queue_count_r;
+  seq_num_t                     seq_r;
+  timestamp_t                   previous_ts_r;
+  line_len_t                    previous_len_r;
+  logic                         previous_valid_r;
+  line_ctx_t                    new_ctx;
+  line_ctx_t                    tail_ctx_r;
+  logic                         tail_skip_open_r;
+  group_place_t                 place;
+  logic                         tail_open;
+  logic                         carry;
+  logic                         skip;
 
-  assign decide = intake_valid && fetch_valid_r;
+  assign decide = intake_valid && word_ready;
 
   // Swaps are decided on the entry of the bank that is active now
-  assign entry_active = entry_of(fetch_word_r[i_bank_active[TABLE_LINE]]);
+  assign entry_active = entry_of(walk_word[i_bank_active[TABLE_LINE]]);
   assign boundary_line  = (entry_active.comp_members_minus_one == '0)
       || (entry_active.comp_member == '0);
   assign boundary_frame = (walk_r == '0);
@@ -225,7 +319,7 @@ module mbf_seq
 
   assign banks = i_bank_active ^ apply;
   assign line_bank = banks[TABLE_LINE];
-  assign entry_walk = entry_of(fetch_word_r[line_bank]);
+  assign entry_walk = entry_of(walk_word[line_bank]);
   assign entry_zero = entry_of(i_seq_entry0[line_bank]);
 
   assign restart  = (walk_r != '0) && (head.desc == entry_zero.tx_desc)
@@ -248,13 +342,7 @@ module mbf_seq
     end
   end
 
-  always_comb begin
-    if ((LINE_INDEX_W + 1)'(index) + 1'b1 >= i_cfg.frame_length) begin
-      walk_nxt = '0;
-    end else begin
-      walk_nxt = index + 1'b1;
-    end
-  end
+  assign walk_nxt = restart ? restart_position : walk_ahead;
 
   // Firing-interval rule against the previous accepted line
   assign since_previous = head.timestamp - previous_ts_r;
@@ -263,6 +351,17 @@ module mbf_seq
   assign queue_room = i_free_valid && (queue_count_r != (QUEUE_PTR_W + 1)'(QUEUE_DEPTH));
   assign accept = decide && queue_room;
   assign reject = decide && !queue_room;
+
+  // A line that continues the group of the newest line takes over its BUSY
+  // run, because the newest line will be absorbed without a descriptor.
+  assign place = place_of(entry_used);
+  assign tail_open = tail_ctx_r.place.valid && !place_closes(
+      tail_ctx_r.place, tail_ctx_r.group_skip
+  );
+  assign carry = tail_open && place_follows(place, tail_ctx_r.place, tail_ctx_r.group_skip);
+  assign skip = tail_open && tail_skip_open_r && place_follows(
+      place, tail_ctx_r.place, tail_ctx_r.group_skip
+  );
 
   always_comb begin
     new_ctx           = '0;
@@ -273,6 +372,12 @@ module mbf_seq
     new_ctx.banks     = banks;
     new_ctx.cause     = cause;
     new_ctx.adc_gaps  = head.gaps;
+    new_ctx.place     = place;
+    if (carry) begin
+      new_ctx.rejects          = tail_ctx_r.rejects;
+      new_ctx.reject_timestamp = tail_ctx_r.reject_timestamp;
+      new_ctx.reject_index     = tail_ctx_r.reject_index;
+    end
   end
 
   assign o_alloc      = accept;
@@ -287,6 +392,7 @@ module mbf_seq
       previous_ts_r    <= '0;
       previous_len_r   <= '0;
       tail_ctx_r       <= '0;
+      tail_skip_open_r <= 1'b0;
     end else begin
       if (i_walk_we) begin
         walk_r <= i_walk_wdata;
@@ -295,8 +401,9 @@ module mbf_seq
       end
 
       if (accept) begin
-        seq_r      <= seq_r + 1'b1;
-        tail_ctx_r <= new_ctx;
+        seq_r            <= seq_r + 1'b1;
+        tail_ctx_r       <= new_ctx;
+        tail_skip_open_r <= 1'b1;
         if (cause == DROP_NONE) begin
           previous_valid_r <= 1'b1;
           previous_ts_r    <= head.timestamp;
@@ -309,6 +416,13 @@ module mbf_seq
         end
         if (tail_ctx_r.rejects != REJECT_MAX) begin
           tail_ctx_r.rejects <= tail_ctx_r.rejects + 1'b1;
+        end
+
+        // Group places taken by the run, in order from the newest line
+        if (skip) begin
+          tail_ctx_r.group_skip <= tail_ctx_r.group_skip + 1'b1;
+        end else begin
+          tail_skip_open_r <= 1'b0;
         end
       end
     end
