@@ -7,10 +7,11 @@ module mbf_comp
 (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
+    // Only the group place of the context and the weight of the settings
     /* verilator lint_off UNUSEDSIGNAL */
     input  line_ctx_t    [LINE_TAGS-1:0] i_line_ctx,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  line_cfg_t    [LINE_TAGS-1:0] i_line_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  line_status_t [LINE_TAGS-1:0] i_line_status,
     input  logic                         i_valid,
     input  marker_t                      i_marker,
@@ -77,57 +78,54 @@ module mbf_comp
   // A group runs while its members arrive in order. Each swallowed member's
   // tag is held until the next member has been accumulated, so an abandoned
   // group still owns a tag on which its drop descriptor can be sent.
-  logic                          group_open_r;
-  logic      [ COMP_COUNT_W-1:0] group_expect_r;
-  logic      [ COMP_COUNT_W-1:0] group_size_r;
-  line_len_t                     group_length_r;
-  logic      [      DECIM_W-1:0] group_decim_r;
-  logic                          group_broken_r;
-  logic                          held_valid_r;
-  line_tag_t                     held_tag_r;
-  role_e                         line_role_r;
-  logic                          line_zero_r;
-  logic      [      INDEX_W-1:0] index_r;
+  logic                             group_open_r;
+  logic         [ COMP_COUNT_W-1:0] group_expect_r;
+  logic         [ COMP_COUNT_W-1:0] group_size_r;
+  line_len_t                        group_length_r;
+  logic         [      DECIM_W-1:0] group_decim_r;
+  logic                             group_broken_r;
+  logic                             held_valid_r;
+  line_tag_t                        held_tag_r;
+  role_e                            line_role_r;
+  logic                             line_zero_r;
+  logic         [      INDEX_W-1:0] index_r;
 
-  logic      [ COMP_COUNT_W-1:0] cfg_members;
-  logic      [ COMP_COUNT_W-1:0] cfg_member;
-  logic      [COMP_WEIGHT_W-1:0] cfg_weight;
-  line_len_t                     cfg_length;
-  logic      [      DECIM_W-1:0] cfg_decim;
-  out_mode_e                     cfg_mode;
-  logic                          held_dropped;
-  logic                          own_dropped;
-  logic                          start;
-  logic                          compounded;
-  logic                          member_match;
-  logic                          at_last_position;
+  logic         [COMP_WEIGHT_W-1:0] cfg_weight;
+  group_place_t                     place;
+  logic         [ COMP_COUNT_W-1:0] skip;
+  logic                             token;
+  logic                             held_dropped;
+  logic                             own_dropped;
+  logic                             start;
+  logic                             member_match;
+  logic                             closes;
+  logic                             broken;
 
-  logic                          abandon;
-  logic                          close_drop;
-  logic                          release_held;
-  logic                          hold_this;
-  role_e                         role;
-  logic                          zero;
-  logic                          group_begin;
-  logic                          open_nxt;
-  logic      [ COMP_COUNT_W-1:0] expect_nxt;
-  logic                          broken_nxt;
-  logic                          bumped;
+  logic                             abandon;
+  logic                             close_drop;
+  logic                             release_held;
+  logic                             hold_this;
+  role_e                            role;
+  logic                             zero;
+  logic                             group_begin;
+  logic                             open_nxt;
+  logic         [ COMP_COUNT_W-1:0] expect_nxt;
+  logic                             broken_nxt;
+  logic                             bumped;
 
-  assign cfg_members = i_line_cfg[i_marker.tag].comp_members_minus_one;
-  assign cfg_member = i_line_cfg[i_marker.tag].comp_member;
+  // Lines and tokens alike are placed by word 0 of their line-table entry
   assign cfg_weight = i_line_cfg[i_marker.tag].comp_weight;
-  assign cfg_length = i_line_cfg[i_marker.tag].length;
-  assign cfg_decim = i_line_cfg[i_marker.tag].decim_minus_one;
-  assign cfg_mode = i_line_cfg[i_marker.tag].out_mode;
+  assign place = i_line_ctx[i_marker.tag].place;
+  assign skip = i_line_ctx[i_marker.tag].group_skip;
+  assign token = i_marker.token;
   assign held_dropped = held_valid_r && (i_line_status[held_tag_r].cause != DROP_NONE);
   assign own_dropped = i_line_status[i_marker.tag].cause != DROP_NONE;
   assign start = i_valid && i_marker.start;
-  assign compounded = !i_marker.token && (cfg_mode == OUT_BEAM) && (cfg_members != '0);
-  assign member_match          = group_open_r && compounded && (cfg_member == group_expect_r)
-      && (cfg_members == group_size_r) && (cfg_length == group_length_r)
-      && (cfg_decim == group_decim_r);
-  assign at_last_position = group_expect_r == group_size_r;
+  assign member_match = group_open_r && place.valid && (place.member == group_expect_r)
+      && (place.members_minus_one == group_size_r) && (place.length == group_length_r)
+      && (place.decim_minus_one == group_decim_r);
+  assign closes = (COMP_COUNT_W + 1)'(place.member) + (COMP_COUNT_W + 1)'(skip)
+      == (COMP_COUNT_W + 1)'(place.members_minus_one);
 
   always_comb begin
     abandon      = 1'b0;
@@ -140,56 +138,41 @@ module mbf_comp
     expect_nxt   = group_expect_r;
     broken_nxt   = group_broken_r;
     bumped       = 1'b0;
+    broken       = 1'b0;
 
     if (start) begin
       zero = 1'b0;
-      if (i_marker.token) begin
-        if (group_open_r) begin
-          // Rejected firing in place of the expected member
-          release_held = held_valid_r;
-          broken_nxt   = 1'b1;
-          if (at_last_position) begin
-            role       = ROLE_BYPASS;
-            close_drop = 1'b1;
-            open_nxt   = 1'b0;
-          end else begin
-            role       = ROLE_SWALLOW;
-            expect_nxt = group_expect_r + 1'b1;
-          end
-        end else begin
-          role = ROLE_BYPASS;
+      if (!member_match) begin
+        abandon  = group_open_r;
+        open_nxt = 1'b0;
+      end
+
+      if (!place.valid) begin
+        role = ROLE_BYPASS;
+      end else begin
+        // A token, a place taken by a BUSY run, a missing first member or a
+        // member dropped upstream breaks the group
+        broken = (member_match ? group_broken_r : (place.member != '0)) || token || (skip != '0);
+        if (!member_match) begin
+          group_begin = !token;
+          bumped      = 1'b1;
         end
-      end else if (member_match) begin
-        expect_nxt = group_expect_r + 1'b1;
-        if (at_last_position) begin
-          role         = ROLE_LAST;
-          release_held = held_valid_r;
-          close_drop   = group_broken_r || held_dropped || own_dropped;
+        if (closes) begin
+          role         = token ? ROLE_BYPASS : ROLE_LAST;
+          release_held = member_match && held_valid_r;
+          close_drop   = broken || (member_match && held_dropped) || own_dropped;
           zero         = close_drop;
           open_nxt     = 1'b0;
         end else begin
-          role = ROLE_MIDDLE;
-        end
-      end else begin
-        abandon  = group_open_r;
-        open_nxt = 1'b0;
-        if (!compounded) begin
-          role = ROLE_BYPASS;
-        end else begin
-          // A member without its predecessors opens a broken group
-          group_begin = 1'b1;
-          open_nxt    = 1'b1;
-          expect_nxt  = cfg_member + 1'b1;
-          broken_nxt  = cfg_member != '0;
-          bumped      = 1'b1;
-          if (cfg_member == cfg_members) begin
-            role       = ROLE_LAST;
-            close_drop = 1'b1;
-            zero       = 1'b1;
-            open_nxt   = 1'b0;
+          if (token) begin
+            role = ROLE_SWALLOW;
           end else begin
-            role = ROLE_FIRST;
+            role = member_match ? ROLE_MIDDLE : ROLE_FIRST;
           end
+          release_held = token && member_match && held_valid_r;
+          open_nxt     = 1'b1;
+          expect_nxt   = place.member + skip + 1'b1;
+          broken_nxt   = broken;
         end
       end
       if (release_held && held_dropped) begin
@@ -228,9 +211,9 @@ module mbf_comp
       group_expect_r <= expect_nxt;
       group_broken_r <= broken_nxt || (hold_release && held_dropped);
       if (bumped) begin
-        group_size_r   <= cfg_members;
-        group_length_r <= cfg_length;
-        group_decim_r  <= cfg_decim;
+        group_size_r   <= place.members_minus_one;
+        group_length_r <= place.length;
+        group_decim_r  <= place.decim_minus_one;
       end
       if (start) begin
         line_role_r <= role;
@@ -644,7 +627,7 @@ module mbf_comp
   // Cover points
   c_comp_group_done :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      start && member_match && at_last_position && !close_drop);
+      start && member_match && closes && !close_drop);
   c_comp_drop :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       o_event.valid && o_event.cause == DROP_COMPOUND);
