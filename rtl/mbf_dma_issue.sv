@@ -257,6 +257,11 @@ module mbf_dma_issue
       f_cause = f_local_cause;
     end
 
+    // A token or a drop in a compounding group's place drops the group
+    if (f_ctx.place.valid && (f_cause != DROP_NONE)) begin
+      f_cause = DROP_COMPOUND;
+    end
+
     f_final_desc                 = '0;
     f_final_desc.seq             = f_pos_r.seq;
     f_final_desc.timestamp       = f_ctx.timestamp;
