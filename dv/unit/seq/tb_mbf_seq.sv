@@ -280,50 +280,76 @@ module tb_mbf_seq #(
   // --------------------------------------------------------------------------
   // Reference model
   // --------------------------------------------------------------------------
-  entry_t     table_model         [           2] [TABLE_ENTRIES];
-  int         m_walk;
-  int         m_frame_len;
-  int         m_seq;
-  bit         m_enable;
-  bank_set_t  m_active;
-  bank_set_t  m_pending;
-  bank_set_t  m_frame;
-  bit         m_busy              [   LINE_TAGS];
-  line_req_t  m_queue             [           $];
-  line_ctx_t  m_alloc_expected    [           $];
-  bit         m_early_expected    [           $];
-  bit         m_prev_valid;
-  longint     m_prev_ts;
-  int         m_prev_len;
-  bit         m_tail_valid;
-  int         m_tail_tag;
-  int         m_tail_rejects;
-  timestamp_t m_tail_reject_ts;
-  int         m_tail_reject_index;
-  int         m_early_count;
-  int         m_busy_count;
-  int         m_token_count       [drop_cause_e];
-  bit         m_tag_early         [   LINE_TAGS];
+  entry_t       table_model         [           2] [TABLE_ENTRIES];
+  int           m_walk;
+  int           m_frame_len;
+  int           m_seq;
+  bit           m_enable;
+  bank_set_t    m_active;
+  bank_set_t    m_pending;
+  bank_set_t    m_frame;
+  bit           m_busy              [   LINE_TAGS];
+  line_req_t    m_queue             [           $];
+  line_ctx_t    m_alloc_expected    [           $];
+  bit           m_early_expected    [           $];
+  bit           m_prev_valid;
+  longint       m_prev_ts;
+  int           m_prev_len;
+  bit           m_tail_valid;
+  int           m_tail_tag;
+  int           m_tail_rejects;
+  timestamp_t   m_tail_reject_ts;
+  int           m_tail_reject_index;
+  group_place_t m_tail_place;
+  int           m_tail_skip;
+  bit           m_tail_skip_open;
+  int           m_carries;
+  int           m_skips;
+  int           m_early_count;
+  int           m_busy_count;
+  int           m_token_count       [drop_cause_e];
+  bit           m_tag_early         [   LINE_TAGS];
 
   function automatic int lowest_free();
     for (int t = 0; t < LINE_TAGS; t++) if (!m_busy[t]) return t;
     return -1;
   endfunction
 
+  function automatic group_place_t place_of(entry_t e);
+    group_place_t place;
+    place.valid = HAS_OPTIONS && !e.tap && (e.members_minus_one != 0);
+    place.members_minus_one = 4'(e.members_minus_one);
+    place.member = 4'(e.member);
+    place.length = 16'(e.length);
+    place.decim_minus_one = 4'(e.decim_minus_one);
+    return place;
+  endfunction
+
+  // Place that follows member m of the newest line's group after s places
+  function automatic bit follows(group_place_t place, group_place_t previous, int skip);
+    return place.valid && previous.valid
+        && (place.members_minus_one == previous.members_minus_one)
+        && (place.length == previous.length)
+        && (place.decim_minus_one == previous.decim_minus_one)
+        && (int'(place.member) == int'(previous.member) + skip + 1);
+  endfunction
+
   function automatic void model_trigger(int desc, timestamp_t ts, int gaps);
-    int          p;
-    entry_t      wa;
-    entry_t      w;
-    entry_t      z;
-    entry_t      used;
-    bit          line_boundary;
-    bank_set_t   apply;
-    bank_set_t   banks;
-    int          index;
-    drop_cause_e cause;
-    int          tag;
-    line_ctx_t   ctx;
-    line_req_t   r;
+    int           p;
+    entry_t       wa;
+    entry_t       w;
+    entry_t       z;
+    entry_t       used;
+    bit           line_boundary;
+    bank_set_t    apply;
+    bank_set_t    banks;
+    int           index;
+    drop_cause_e  cause;
+    int           tag;
+    line_ctx_t    ctx;
+    line_req_t    r;
+    group_place_t place;
+    bit           tail_open;
 
     p = m_walk;
     wa = table_model[m_active[TABLE_LINE]][p];
@@ -351,13 +377,18 @@ module tb_mbf_seq #(
       used  = w;
       cause = config_bad(w) ? DROP_CONFIG : DROP_NONE;
     end
-    m_walk    = (index + 1 >= m_frame_len) ? 0 : index + 1;
-    m_active  = m_active ^ apply;
+    m_walk = (index + 1 >= m_frame_len) ? 0 : index + 1;
+    m_active = m_active ^ apply;
     m_pending = m_pending & ~apply;
 
+    place = place_of(used);
+    tail_open = m_tail_place.valid
+        && (int'(m_tail_place.member) + m_tail_skip != int'(m_tail_place.members_minus_one));
     tag = lowest_free();
     if ((tag >= 0) && (m_queue.size() < 4)) begin
       bit early;
+      bit carry;
+      carry         = tail_open && follows(place, m_tail_place, m_tail_skip);
       m_busy[tag]   = 1'b1;
       ctx           = '0;
       ctx.seq       = seq_num_t'(m_seq);
@@ -367,6 +398,17 @@ module tb_mbf_seq #(
       ctx.banks     = banks;
       ctx.cause     = cause;
       ctx.adc_gaps  = 8'(gaps);
+      ctx.place     = place;
+      if (carry) begin
+        ctx.rejects          = 8'(m_tail_rejects);
+        ctx.reject_timestamp = m_tail_reject_ts;
+        ctx.reject_index     = line_index_t'(m_tail_reject_index);
+        if (m_tail_rejects != 0) m_carries++;
+      end else begin
+        m_tail_rejects      = 0;
+        m_tail_reject_ts    = '0;
+        m_tail_reject_index = 0;
+      end
       m_seq++;
       r.tag       = line_tag_t'(tag);
       r.index     = line_index_t'(index);
@@ -387,9 +429,11 @@ module tb_mbf_seq #(
       end
       m_tag_early[tag] = early;
       if (early) m_early_count++;
-      m_tail_valid   = 1'b1;
-      m_tail_tag     = tag;
-      m_tail_rejects = 0;
+      m_tail_valid     = 1'b1;
+      m_tail_tag       = tag;
+      m_tail_place     = place;
+      m_tail_skip      = 0;
+      m_tail_skip_open = 1'b1;
     end else begin
       m_busy_count++;
       if (m_queue.size() == 0) fail("test reached BUSY with no queued line");
@@ -398,6 +442,12 @@ module tb_mbf_seq #(
         m_tail_reject_index = index;
       end
       if (m_tail_rejects < 255) m_tail_rejects++;
+      if (tail_open && m_tail_skip_open && follows(place, m_tail_place, m_tail_skip)) begin
+        m_tail_skip++;
+        m_skips++;
+      end else begin
+        m_tail_skip_open = 1'b0;
+      end
     end
   endfunction
 
@@ -437,6 +487,14 @@ module tb_mbf_seq #(
   // Lost triggers and prefetch write coverage
   // --------------------------------------------------------------------------
   int lost_count = 0;
+  int decide_count = 0;
+  int trigger_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_seq.decide) decide_count++;
+    if (rst_n && tx_trigger && cfg.enable) trigger_count++;
+  end
+
   int table_writes = 0;
   int merged_writes = 0;
   int refetch_writes = 0;
@@ -448,8 +506,8 @@ module tb_mbf_seq #(
         fail("trigger lost");
       end
       if (u_regs.u_ram.lt_we != '0) table_writes++;
-      if (seq_lt_written && u_seq.fetch_busy_r) merged_writes++;
-      if (seq_lt_written && u_seq.fetch_valid_r) refetch_writes++;
+      if (seq_lt_written && u_seq.read_hit) merged_writes++;
+      if (seq_lt_written && u_seq.hold_valid_r) refetch_writes++;
     end
   end
 
@@ -561,6 +619,29 @@ module tb_mbf_seq #(
     check_tail();
   endtask
 
+  // Triggers spacing cycles apart, each modelled in the cycle it arrives
+  task automatic fire_burst(int descs[$], int spacing);
+    foreach (descs[i]) begin
+      int gaps;
+      gaps = $urandom_range(0, 255);
+      @(posedge clk);
+      tx_trigger <= 1'b1;
+      tx_desc    <= tx_desc_t'(descs[i]);
+      gap_count  <= 8'(gaps);
+      @(negedge clk);
+      if (m_enable) model_trigger(descs[i], sample_count, gaps);
+      if (spacing > 1) begin
+        @(posedge clk);
+        tx_trigger <= 1'b0;
+        repeat (spacing - 2) @(posedge clk);
+      end
+    end
+    @(posedge clk);
+    tx_trigger <= 1'b0;
+    repeat (4) @(posedge clk);
+    check_tail();
+  endtask
+
   task automatic pop_one();
     line_req_t expected;
     line_ctx_t ctx;
@@ -638,6 +719,10 @@ module tb_mbf_seq #(
       end else if ((m_tail_rejects != 0) && ((ctx.reject_timestamp !== m_tail_reject_ts)
                  || (ctx.reject_index !== line_index_t'(m_tail_reject_index)))) begin
         fail("reject timestamp or index differs");
+      end
+      if (ctx.group_skip !== 4'(m_tail_skip)) begin
+        fail($sformatf(
+             "tag %0d group skip %0d, expected %0d", m_tail_tag, ctx.group_skip, m_tail_skip));
       end
     end
     if (queue_count !== 3'(m_queue.size())) begin
@@ -748,30 +833,36 @@ module tb_mbf_seq #(
     logic [31:0] data;
     int          tag;
 
-    rst_n         = 1'b0;
-    psel          = 1'b0;
-    penable       = 1'b0;
-    pwrite        = 1'b0;
-    paddr         = '0;
-    pwdata        = '0;
-    pstrb         = '0;
-    tx_trigger    = 1'b0;
-    tx_desc       = '0;
-    gap_count     = '0;
-    req_ready     = 1'b0;
-    release_valid = '0;
-    release_tag   = '0;
-    m_walk        = 0;
-    m_frame_len   = 1;
-    m_seq         = 0;
-    m_enable      = 1'b0;
-    m_active      = '0;
-    m_pending     = '0;
-    m_frame       = '0;
-    m_prev_valid  = 1'b0;
-    m_tail_valid  = 1'b0;
-    m_early_count = 0;
-    m_busy_count  = 0;
+    rst_n            = 1'b0;
+    psel             = 1'b0;
+    penable          = 1'b0;
+    pwrite           = 1'b0;
+    paddr            = '0;
+    pwdata           = '0;
+    pstrb            = '0;
+    tx_trigger       = 1'b0;
+    tx_desc          = '0;
+    gap_count        = '0;
+    req_ready        = 1'b0;
+    release_valid    = '0;
+    release_tag      = '0;
+    m_walk           = 0;
+    m_frame_len      = 1;
+    m_seq            = 0;
+    m_enable         = 1'b0;
+    m_active         = '0;
+    m_pending        = '0;
+    m_frame          = '0;
+    m_prev_valid     = 1'b0;
+    m_tail_valid     = 1'b0;
+    m_tail_place     = '0;
+    m_tail_skip      = 0;
+    m_tail_rejects   = 0;
+    m_tail_skip_open = 1'b0;
+    m_carries        = 0;
+    m_skips          = 0;
+    m_early_count    = 0;
+    m_busy_count     = 0;
     foreach (m_busy[t]) m_busy[t] = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -1086,6 +1177,108 @@ module tb_mbf_seq #(
       if (merged_writes == 0) fail("no write merged into a prefetch read");
       if (refetch_writes == 0) fail("no write to a held prefetch");
       if (m_busy_count != 0) fail("BUSY during shadow loads");
+    end
+
+    // ------------------------------------------------------------------------
+    // Bursts of triggers one and two cycles apart: into an empty queue, with
+    // lines queued and with the queue full. Every trigger is decided, in
+    // order, as a line, a token or a BUSY reject.
+    // ------------------------------------------------------------------------
+    set_enable(1'b0);
+    for (int i = 0; i < 8; i++) write_entry(!m_active[TABLE_LINE], i, plain(200 + i));
+    request_swap(4'b0001, 4'b0000);
+    set_frame(8);
+    set_enable(1'b1);
+    begin
+      int triggers_start = trigger_count;
+      int decides_start = decide_count;
+      int busy_start = m_busy_count;
+      for (int spacing = 1; spacing <= 2; spacing++) begin
+        int descs[$];
+        // Empty queue: four accepted, the rest one BUSY run
+        descs.delete();
+        for (int i = 0; i < 12; i++) descs.push_back(200 + ((m_walk + i) % 8));
+        fire_burst(descs, spacing);
+        pop_one();
+        pop_one();
+        release_done();
+        // Two lines queued: two accepted, then a run
+        descs.delete();
+        for (int i = 0; i < 7; i++) descs.push_back(200 + ((m_walk + i) % 8));
+        fire_burst(descs, spacing);
+        // Queue full: the whole burst counts into the newest line's run
+        descs.delete();
+        for (int i = 0; i < 9; i++) descs.push_back(200 + ((m_walk + i) % 8));
+        fire_burst(descs, spacing);
+        drain();
+        // Mismatches, restarts and recurring descriptors at full rate
+        for (int round = 0; round < 30; round++) begin
+          descs.delete();
+          for (int i = 0; i < $urandom_range(1, 10); i++) begin
+            int pick = $urandom_range(0, 9);
+            if (pick < 6) descs.push_back(table_model[m_active[TABLE_LINE]][(m_walk+i)%8].desc);
+            else if (pick < 8) descs.push_back(200);
+            else descs.push_back($urandom_range(0, 255));
+          end
+          fire_burst(descs, spacing);
+          repeat ($urandom_range(0, 4)) if (m_queue.size() != 0) pop_one();
+          if ($urandom_range(0, 1)) release_done();
+        end
+        drain();
+      end
+      $display("INFO tb_mbf_seq bursts: %0d triggers, %0d decisions, %0d BUSY",
+               trigger_count - triggers_start, decide_count - decides_start,
+               m_busy_count - busy_start);
+      if (decide_count - decides_start != trigger_count - triggers_start)
+        fail("bursts: decisions differ from triggers");
+      if (m_busy_count == busy_start) fail("bursts: no BUSY run");
+    end
+
+    // ------------------------------------------------------------------------
+    // BUSY runs during compounding groups of 4 and 16, starting on each
+    // member: the places the run takes are counted in the member's context,
+    // and a later member of the same group takes the run over
+    // ------------------------------------------------------------------------
+    if (HAS_OPTIONS) begin
+      int sizes[2] = '{4, 13};
+      foreach (sizes[z]) begin
+        int size = sizes[z];
+        set_enable(1'b0);
+        for (int i = 0; i < TABLE_ENTRIES; i++) begin
+          entry_t e = plain(120 + i, 300);
+          if (i >= 3 && i < 3 + size) begin
+            e.members_minus_one = size - 1;
+            e.member = i - 3;
+          end
+          write_entry(!m_active[TABLE_LINE], i, e);
+        end
+        request_swap(4'b0001, 4'b0000);
+        set_frame(TABLE_ENTRIES);
+        set_enable(1'b1);
+        for (int k = 0; k < size; k += (size > 4) ? 3 : 1) begin
+          for (int run = 1; run <= 3; run++) begin
+            int descs[$];
+            drain();
+            set_enable(1'b0);
+            reg_write(18'h0002C, 32'(k));
+            m_walk = k;
+            set_enable(1'b1);
+            // Three lines ahead of member k, which fills the queue
+            fire(120 + k);
+            fire(120 + k + 1);
+            fire(120 + k + 2);
+            descs.delete();
+            for (int i = 0; i <= run; i++) descs.push_back(120 + ((k + 3 + i) % TABLE_ENTRIES));
+            fire_burst(descs, (run % 2) + 1);
+            pop_one();
+            fire(120 + ((k + 4 + run) % TABLE_ENTRIES));
+            fire(120 + ((k + 5 + run) % TABLE_ENTRIES));
+          end
+        end
+        drain();
+      end
+      $display("INFO tb_mbf_seq group runs: %0d carried, %0d places skipped", m_carries, m_skips);
+      if (m_carries == 0 || m_skips == 0) fail("no BUSY run carried or skipped in a group");
     end
 
     // ------------------------------------------------------------------------
