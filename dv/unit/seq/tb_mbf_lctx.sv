@@ -92,6 +92,8 @@ module tb_mbf_lctx;
     c.reject_timestamp = '0;
     c.reject_index     = '0;
     c.adc_gaps         = 8'($urandom);
+    c.place            = group_place_t'({$urandom, $urandom});
+    c.group_skip       = '0;
     return c;
   endfunction
 
@@ -147,6 +149,7 @@ module tb_mbf_lctx;
       alloc_ctx.rejects          = 8'($urandom);
       alloc_ctx.reject_timestamp = $urandom;
       alloc_ctx.reject_index     = line_index_t'($urandom);
+      alloc_ctx.group_skip       = 4'($urandom);
     end
 
     // Settings write
@@ -215,6 +218,7 @@ module tb_mbf_lctx;
       m_ctx[m_newest].rejects          = alloc_ctx.rejects;
       m_ctx[m_newest].reject_timestamp = alloc_ctx.reject_timestamp;
       m_ctx[m_newest].reject_index     = alloc_ctx.reject_index;
+      m_ctx[m_newest].group_skip       = alloc_ctx.group_skip;
     end
     for (int t = 0; t < LINE_TAGS; t++) if (released[t]) m_busy[t] = 1'b0;
     if (alloc) begin
@@ -226,6 +230,64 @@ module tb_mbf_lctx;
       m_count[free]     = 0;
       m_newest          = free;
     end
+  endtask
+
+  // Drives one cycle of a BUSY run into the newest line (no allocation)
+  task automatic run_cycle(int rejects, bit release_newest);
+    @(negedge clk);
+    check_outputs();
+    alloc                      = 1'b0;
+    alloc_ctx                  = random_ctx();
+    alloc_ctx.rejects          = 8'(rejects);
+    alloc_ctx.reject_timestamp = 32'(1000 + rejects);
+    alloc_ctx.reject_index     = line_index_t'(rejects);
+    alloc_ctx.group_skip       = 4'(rejects);
+    cfg_we                     = 1'b0;
+    events                     = '0;
+    release_valid              = '0;
+    if (release_newest) begin
+      release_valid[1] = 1'b1;
+      release_tag[1]   = line_tag_t'(m_newest);
+    end
+    if ((m_newest >= 0) && m_busy[m_newest]) begin
+      m_ctx[m_newest].rejects          = alloc_ctx.rejects;
+      m_ctx[m_newest].reject_timestamp = alloc_ctx.reject_timestamp;
+      m_ctx[m_newest].reject_index     = alloc_ctx.reject_index;
+      m_ctx[m_newest].group_skip       = alloc_ctx.group_skip;
+    end
+    if (release_newest) m_busy[m_newest] = 1'b0;
+  endtask
+
+  task automatic newest_freed_run();
+    int        freed;
+    int        again;
+    line_ctx_t frozen;
+    // Release everything, then allocate four lines
+    for (int n = 0; n < 40; n++) step(0, 0, 100);
+    for (int n = 0; n < 4; n++) step(100, 0, 0);
+    freed = m_newest;
+
+    // Run on the newest line, freed in the middle of the run
+    for (int r = 1; r <= 6; r++) run_cycle(r, r == 4);
+    frozen = m_ctx[freed];
+    for (int r = 7; r <= 20; r++) run_cycle(r, 1'b0);
+    if (m_busy[freed]) fail("freed tag still busy in the model");
+
+    // The freed tag is the lowest free one, so the next line takes it
+    @(negedge clk);
+    check_outputs();
+    if (free_tag !== line_tag_t'(freed)) fail($sformatf("tag %0d not offered again", freed));
+    step_inputs(100, 0, 0);
+    again = m_newest;
+    if (again != freed) fail("the freed tag was not reallocated");
+    @(negedge clk);
+    check_outputs();
+    if (line_ctx[again].rejects !== m_ctx[again].rejects
+        || line_ctx[again].group_skip !== m_ctx[again].group_skip)
+      fail("run of the freed line reached the new line on its tag");
+    if (m_ctx[again].rejects != 0) fail("new line does not start without a run");
+    if (frozen.rejects != 8'd4) fail("run stopped at the wrong count");
+    step_inputs(0, 0, 0);
   endtask
 
   initial begin
@@ -251,6 +313,11 @@ module tb_mbf_lctx;
     for (int n = 0; n < CYCLES / 2; n++) step(20, 60, 5);
     for (int n = 0; n < 200; n++) step(0, 20, 60);
     for (int n = 0; n < CYCLES / 2; n++) step($urandom_range(0, 100), 30, 20);
+
+    // The newest tag is freed while a BUSY run is still being counted. The
+    // run stops reaching it, no other tag sees the run, and the next line on
+    // that tag starts with the context of its own allocation.
+    newest_freed_run();
 
     // Reset in mid-traffic and an allocation in the first cycle after it
     @(negedge clk);
