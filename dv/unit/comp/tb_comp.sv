@@ -72,6 +72,7 @@ module tb_comp;
   int        errors = 0;
   int        beats_checked = 0;
   int        compound_drops = 0;
+  int        out_starts = 0;
   string     scenario = "";
 
   always @(posedge i_clk) begin
@@ -93,6 +94,7 @@ module tb_comp;
         fail($sformatf("missing beat due at %0d", expect_beats[0].cycle));
         void'(expect_beats.pop_front());
       end
+      if (out_valid && out_marker.start) out_starts++;
       if (out_valid) begin
         if (expect_beats.size() == 0) begin
           fail($sformatf("unexpected beat %p", out_marker));
@@ -177,6 +179,8 @@ module tb_comp;
   int        group_expect;
   int        group_size;
   int        group_length;
+  int        group_decim;
+  int        groups_closed = 0;
   bit        group_broken;
   bit        group_saturated;
   bit        held_valid = 1'b0;
@@ -247,29 +251,103 @@ module tb_comp;
     drive_cycle = cycle;
   endtask
 
-  task automatic send_token(input line_tag_t tag);
-    int    when;
-    beat_t want;
+  // Group place of a line or token, as word 0 of its entry gives it
+  function automatic group_place_t make_place(input int members, input int member, input int length,
+                                              input int decim);
+    group_place_t place;
+    place.valid = members > 1;
+    place.members_minus_one = COMP_COUNT_W'((members > 1) ? members - 1 : 0);
+    place.member = COMP_COUNT_W'(member);
+    place.length = LINE_LEN_W'(length);
+    place.decim_minus_one = DECIM_W'(decim);
+    return place;
+  endfunction
+
+  // Classifies a line or token at its first beat as the specification does.
+  // Returns the role, and whether the group's output is dropped.
+  function automatic model_role_e classify(input line_tag_t tag, input group_place_t place,
+                                           input int skip, input bit token,
+                                           input drop_cause_e cause, output bit zero_out);
+    bit match;
+    bit closes;
+    bit broken;
+    zero_out = 1'b0;
+    match = group_open && place.valid && int'(place.member) == group_expect
+        && int'(place.members_minus_one) == group_size && int'(place.length) == group_length
+        && int'(place.decim_minus_one) == group_decim;
+    closes = int'(place.member) + skip == int'(place.members_minus_one);
+    if (group_open && !match) begin
+      // Abandoned: drop token on the held tag in the slot before this line
+      beat_t inject;
+      inject.cycle = PLACEHOLDER;
+      inject.marker = '{start: 1'b1, last: 1'b1, token: 1'b1, tag: held_tag};
+      inject.iq = '0;
+      expect_drop(held_tag);
+      expect_beats.push_back(inject);
+      held_valid = 1'b0;
+      group_open = 1'b0;
+    end
+    if (!place.valid) return MODEL_BYPASS;
+
+    broken = (match ? group_broken : (place.member != 0)) || token || (skip != 0);
+    if (!match) begin
+      group_size = int'(place.members_minus_one);
+      group_length = int'(place.length);
+      group_decim = int'(place.decim_minus_one);
+      group_saturated = 1'b0;
+    end
+    if (closes) begin
+      if (match) begin
+        if (held_dropped()) broken = 1'b1;
+        release_held();
+      end
+      zero_out = broken || (cause != DROP_NONE);
+      if (zero_out) expect_drop(tag);
+      group_open = 1'b0;
+      groups_closed++;
+      return token ? MODEL_BYPASS : MODEL_LAST;
+    end
+    group_open   = 1'b1;
+    group_expect = int'(place.member) + skip + 1;
+    group_broken = broken;
+    if (token) begin
+      if (match) release_held();
+      held_valid = 1'b1;
+      held_tag   = tag;
+      return MODEL_SWALLOW;
+    end
+    return match ? MODEL_MIDDLE : MODEL_FIRST;
+  endfunction
+
+  // Token at a given place; members 0 is a token of an uncompounded entry
+  task automatic send_token_at(input line_tag_t tag, input int members, input int member,
+                               input int length, input int skip = 0);
+    int          when;
+    beat_t       want;
+    bit          zero_out;
+    model_role_e role;
     drop_expected[tag] = 1'b0;
+    line_ctx[tag] = '0;
+    line_ctx[tag].cause = DROP_SEQUENCE;
+    line_ctx[tag].place = make_place(members, member, length, line_decim);
+    line_ctx[tag].group_skip = COMP_COUNT_W'(skip);
+    line_status[tag] = '0;
+    line_status[tag].cause = DROP_SEQUENCE;
+    role = classify(tag, line_ctx[tag].place, skip, 1'b1, DROP_SEQUENCE, zero_out);
     drive_beat('{start: 1'b1, last: 1'b1, token: 1'b1, tag: tag}, '0, when);
+    if (expect_beats.size() > 0 && expect_beats[$].cycle == PLACEHOLDER) begin
+      expect_beats[$].cycle = when + LATENCY;
+    end
     want.cycle = when + LATENCY + 1;
     want.marker = '{start: 1'b1, last: 1'b1, token: 1'b1, tag: tag};
     want.iq = '0;
-    if (group_open) begin
-      release_held();
-      group_broken = 1'b1;
-      if (group_expect == group_size) begin
-        expect_drop(tag);
-        expect_beats.push_back(want);
-        group_open = 1'b0;
-      end else begin
-        group_expect++;
-        held_valid = 1'b1;
-        held_tag   = tag;
-      end
-    end else begin
-      expect_beats.push_back(want);
-    end
+    if (role == MODEL_BYPASS) expect_beats.push_back(want);
+  endtask
+
+  // Token in the place of the member that the open group expects
+  task automatic send_token(input line_tag_t tag);
+    if (group_open) send_token_at(tag, group_size + 1, group_expect, group_length);
+    else send_token_at(tag, 0, 0, 0);
   endtask
 
   // Token on a tag whose settings were never written
@@ -283,9 +361,8 @@ module tb_comp;
   // members 0 means an uncompounded line; kind 0 random, 1 large
   task automatic send_line(input line_tag_t tag, input int members, input int member,
                            input int weight, input int length, input drop_cause_e cause,
-                           input int kind, input bit tap = 1'b0);
+                           input int kind, input bit tap = 1'b0, input int skip = 0);
     model_role_e                 role;
-    bit                          compounded;
     bit                          zero_out;
     bit                          clipped;
     int                          when;
@@ -303,53 +380,11 @@ module tb_comp;
     line_status[tag] = '0;
     line_status[tag].cause = cause;
     line_ctx[tag] = '0;
+    line_ctx[tag].place = make_place(tap ? 0 : members, member, length, line_decim);
+    line_ctx[tag].group_skip = COMP_COUNT_W'(skip);
     drop_expected[tag] = 1'b0;
 
-    // Classify the line as the specification does
-    compounded = (members > 1) && !tap;
-    zero_out = 1'b0;
-    if (group_open && compounded && member == group_expect && members - 1 == group_size
-        && length == group_length) begin
-      if (member == group_size) begin
-        role = MODEL_LAST;
-        release_held();
-        zero_out = group_broken || (cause != DROP_NONE);
-        if (zero_out) expect_drop(tag);
-        group_open = 1'b0;
-      end else begin
-        role = MODEL_MIDDLE;
-        group_expect++;
-      end
-    end else begin
-      if (group_open) begin
-        // Abandoned: drop token on the held tag in the slot before this line
-        beat_t token;
-        token.cycle = PLACEHOLDER;
-        token.marker = '{start: 1'b1, last: 1'b1, token: 1'b1, tag: held_tag};
-        token.iq = '0;
-        expect_drop(held_tag);
-        expect_beats.push_back(token);
-        held_valid = 1'b0;
-        group_open = 1'b0;
-      end
-      if (!compounded) begin
-        role = MODEL_BYPASS;
-      end else begin
-        group_size = members - 1;
-        group_length = length;
-        group_expect = member + 1;
-        group_broken = member != 0;
-        group_saturated = 1'b0;
-        if (member == members - 1) begin
-          role = MODEL_LAST;
-          zero_out = 1'b1;
-          expect_drop(tag);
-        end else begin
-          role = MODEL_FIRST;
-          group_open = 1'b1;
-        end
-      end
-    end
+    role = classify(tag, line_ctx[tag].place, skip, 1'b0, cause, zero_out);
 
     for (int k = 0; k < length; k++) begin
       if (k == stop_after) return;
@@ -414,8 +449,10 @@ module tb_comp;
     expect_beats = expect_beats.find(x) with (x.cycle <= cycle);
     expect_events.delete();
     expect_releases.delete();
-    group_open = 1'b0;
-    held_valid = 1'b0;
+    group_open        = 1'b0;
+    held_valid        = 1'b0;
+    line_ctx[9]       = '0;
+    line_ctx[9].cause = DROP_SEQUENCE;
     repeat (3) @(posedge i_clk);
     i_rst_n   <= 1'b1;
     in_valid  <= 1'b1;
@@ -449,9 +486,14 @@ module tb_comp;
   // Scenarios
   // --------------------------------------------------------------------------
   initial begin
-    int drops_before;
-    int ratios[3];
+    int          drops_before;
+    int          starts_before;
+    int          ratios        [3];
+    int          sizes         [3];
+    drop_cause_e causes        [6];
     ratios = '{1, 2, 5};
+    sizes = '{2, 3, 16};
+    causes = '{DROP_SEQUENCE, DROP_CONFIG, DROP_ADC, DROP_OVERRUN, DROP_WINDOW, DROP_DELAY};
 
     in_valid = 1'b0;
     in_marker = '0;
@@ -579,6 +621,87 @@ module tb_comp;
     beat_gap   = 0;
     line_decim = 0;
     check_point(scenario);
+
+    // Tokens and upstream drops in the first, a middle and the last place of
+    // groups of 2, 3 and 16. Every group leaves exactly one line or token and
+    // one COMPOUND drop.
+    scenario = "places";
+    hold_percent = 0;
+    foreach (sizes[z]) begin
+      int size;
+      int places[3];
+      size   = sizes[z];
+      places = '{0, size / 2, size - 1};
+      foreach (places[q]) begin
+        foreach (causes[c]) begin
+          drops_before  = compound_drops;
+          starts_before = out_starts;
+          for (int m = 0; m < size; m++) begin
+            if (m != places[q]) begin
+              send_line(take_tag(), size, m, 128 / size, 9, DROP_NONE, 0);
+            end else if (causes[c] == DROP_SEQUENCE || causes[c] == DROP_CONFIG) begin
+              send_token_at(take_tag(), size, m, 9);
+            end else begin
+              send_line(take_tag(), size, m, 128 / size, 9, causes[c], 0);
+            end
+          end
+          check_point($sformatf(
+                      "%s size %0d place %0d %s", scenario, size, places[q], causes[c].name()));
+          if (compound_drops - drops_before != 1 || out_starts - starts_before != 1) begin
+            fail($sformatf(
+                 "group of %0d with %s at place %0d: %0d outputs, %0d COMPOUND drops",
+                 size,
+                 causes[c].name(),
+                 places[q],
+                 out_starts - starts_before,
+                 compound_drops - drops_before
+                 ));
+          end
+        end
+      end
+    end
+
+    // Places taken by a BUSY run after each member. The group goes on at the
+    // place after the run, or ends at the member when the run took the last
+    // place, with one output either way.
+    scenario = "busy_skip";
+    foreach (sizes[z]) begin
+      int size;
+      size = sizes[z];
+      for (int first = 0; first < size - 1; first++) begin
+        for (int run = 1; first + run <= size - 1; run += (size > 3) ? 5 : 1) begin
+          drops_before  = compound_drops;
+          starts_before = out_starts;
+          for (int m = 0; m < size; m++) begin
+            if (m > first && m <= first + run) continue;
+            if (m == first && (first % 2) == 1) begin
+              send_token_at(take_tag(), size, m, 11, run);
+            end else begin
+              send_line(take_tag(), size, m, 128 / size, 11, DROP_NONE, 0, 1'b0,
+                        (m == first) ? run : 0);
+            end
+          end
+          check_point($sformatf("%s size %0d run of %0d after %0d", scenario, size, run, first));
+          if (compound_drops - drops_before != 1 || out_starts - starts_before != 1) begin
+            fail($sformatf(
+                 "group of %0d, run of %0d after %0d: %0d outputs, %0d COMPOUND drops",
+                 size,
+                 run,
+                 first,
+                 out_starts - starts_before,
+                 compound_drops - drops_before
+                 ));
+          end
+        end
+      end
+      // Intact group of the same size right after
+      drops_before  = compound_drops;
+      starts_before = out_starts;
+      send_group(size, 11, -1, 0);
+      check_point(scenario);
+      if (compound_drops != drops_before || out_starts - starts_before != 1)
+        fail("intact group after BUSY runs");
+    end
 
     // Reset in mid-traffic with a group open
     scenario = "reset";
