@@ -196,7 +196,7 @@ module mbf_lctx_checker
     owned[i_watch_tag] |-> (ctx.seq == watch_ctx.seq) && (ctx.index == watch_ctx.index)
         && (ctx.tx_desc == watch_ctx.tx_desc) && (ctx.timestamp == watch_ctx.timestamp)
         && (ctx.banks == watch_ctx.banks) && (ctx.cause == watch_ctx.cause)
-        && (ctx.adc_gaps == watch_ctx.adc_gaps);
+        && (ctx.adc_gaps == watch_ctx.adc_gaps) && (ctx.place == watch_ctx.place);
   endproperty
   a_ctx :
   assert property (p_ctx);
@@ -212,7 +212,8 @@ module mbf_lctx_checker
     @(posedge i_clk) disable iff (!i_rst_n)
     (newest_valid && owned[newest_tag]) |-> (newest_ctx.rejects == last_ctx.rejects)
         && (newest_ctx.reject_timestamp == last_ctx.reject_timestamp)
-        && (newest_ctx.reject_index == last_ctx.reject_index);
+        && (newest_ctx.reject_index == last_ctx.reject_index)
+        && (newest_ctx.group_skip == last_ctx.group_skip);
   endproperty
   a_reject_copy :
   assert property (p_reject_copy);

@@ -208,6 +208,7 @@ module mbf_lctx_formal
         a_ctx_banks : assert (line_ctx[watch_tag_r].banks == watch_ctx.banks);
         a_ctx_cause : assert (line_ctx[watch_tag_r].cause == watch_ctx.cause);
         a_ctx_adc_gaps : assert (line_ctx[watch_tag_r].adc_gaps == watch_ctx.adc_gaps);
+        a_ctx_place : assert (line_ctx[watch_tag_r].place == watch_ctx.place);
       end
     end
 
@@ -226,6 +227,7 @@ module mbf_lctx_formal
         a_reject_timestamp :
         assert (line_ctx[newest_tag].reject_timestamp == last_ctx.reject_timestamp);
         a_reject_index : assert (line_ctx[newest_tag].reject_index == last_ctx.reject_index);
+        a_group_skip : assert (line_ctx[newest_tag].group_skip == last_ctx.group_skip);
       end
     end
   end

@@ -26,10 +26,11 @@ module mbf_seq_checker
     input logic       [            2:0] i_queue_count,
     // Decision strobe inside the sequencer
     input logic                         i_decide,
-    // Request to follow, and high while the stimulus keeps the
-    // firing-interval rule
+    input logic                         i_carry,
+    // Request to follow, and high while the stimulus keeps the interface
+    // rules under which no trigger is lost
     input logic                         i_track,
-    input logic                         i_spaced
+    input logic                         i_lossless
 );
 
   logic       [               2:0] intake_count;
@@ -52,6 +53,7 @@ module mbf_seq_checker
       .i_sample_count    (i_sample_count),
       .i_gap_count       (i_gap_count),
       .i_decide          (i_decide),
+      .i_carry           (i_carry),
       .i_alloc           (i_alloc),
       .i_alloc_tag       (i_free_tag),
       .i_alloc_ctx       (i_alloc_ctx),
@@ -186,16 +188,16 @@ module mbf_seq_checker
   assert property (p_track_bound);
 
   // --------------------------------------------------------------------------
-  // At the firing-interval rule nothing is lost
+  // Under the interface rules nothing is lost, at any trigger rate
   // --------------------------------------------------------------------------
   property p_never_lost;
-    @(posedge i_clk) disable iff (!i_rst_n || !i_spaced) !i_trigger_lost;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_lossless) !i_trigger_lost;
   endproperty
   a_never_lost :
   assert property (p_never_lost);
 
   property p_intake_room;
-    @(posedge i_clk) disable iff (!i_rst_n || !i_spaced)
+    @(posedge i_clk) disable iff (!i_rst_n || !i_lossless)
     (i_tx_trigger && i_enable) |-> (intake_count != 3'd4);
   endproperty
   a_intake_room :

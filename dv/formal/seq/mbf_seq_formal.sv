@@ -5,9 +5,7 @@
 module mbf_seq_formal
   import mbf_pkg::*;
 #(
-    parameter int TRIGGER_GAP = 17,
-    parameter int WRITE_GAP   = 3,
-    parameter bit SPACED      = 1'b0
+    parameter bit LOSSLESS = 1'b0
 ) (
     input logic                                i_clk,
     input logic                                i_rst_n,
@@ -123,6 +121,7 @@ module mbf_seq_formal
       .i_sample_count    (i_sample_count),
       .i_gap_count       (i_gap_count),
       .i_decide          (decide),
+      .i_carry           (u_dut.carry),
       .i_alloc           (alloc),
       .i_alloc_tag       (i_free_tag),
       .i_alloc_ctx       (alloc_ctx),
@@ -249,38 +248,39 @@ module mbf_seq_formal
       a_decide_bound : assert (decide_wait_r <= 2'd2);
       a_track_offered : assert (!tracked_r || req_valid);
       a_track_bound : assert (!tracked_r || (ready_wait_r <= 3'd3));
-      h_fetch_first : assert ((decide_wait_r != 2'd1) || u_dut.fetch_busy_r || u_dut.fetch_valid_r);
-      h_fetch_second : assert ((decide_wait_r != 2'd2) || u_dut.fetch_valid_r);
+      h_fetch_first : assert ((decide_wait_r != 2'd1) || u_dut.word_ready);
+      h_fetch_second : assert (decide_wait_r != 2'd2);
       h_track_ahead : assert (!tracked_r || (ahead_r < queue_count));
       h_track_wait : assert (!tracked_r || ((4'(ready_wait_r) + 4'(ahead_r)) <= 4'd3));
     end
   end
 
   // --------------------------------------------------------------------------
-  // Triggers at the firing-interval rule lose nothing
+  // Triggers at any rate lose nothing under the interface rules
   // --------------------------------------------------------------------------
-  // Triggers come at least TRIGGER_GAP cycles apart, line-table and walk
-  // writes at least WRITE_GAP cycles apart, the walk is written only while
-  // disabled, and a free tag is offered whenever the firing queue is empty.
-  if (SPACED) begin : g_spaced
-    logic [7:0] trigger_age_r;
-    logic [7:0] write_age_r;
+  // The table takes no write in a cycle in which the sequencer reads it, the
+  // walk is written only while disabled and the enable rises at least three
+  // cycles after a walk write, and a free tag is offered whenever the firing
+  // queue is empty. Triggers may come in every cycle.
+  if (LOSSLESS) begin : g_lossless
+    logic [           1:0] walk_age_r;
+    logic [LINE_INDEX_W:0] frame_length_r;
 
     always_ff @(posedge i_clk) begin
+      frame_length_r <= i_cfg.frame_length;
       if (!i_rst_n) begin
-        trigger_age_r <= 8'hff;
-        write_age_r   <= 8'hff;
+        walk_age_r <= 2'd3;
       end else begin
-        trigger_age_r <= i_tx_trigger ? 8'd1 : ((trigger_age_r == 8'hff) ? 8'hff : trigger_age_r + 1'b1);
-        write_age_r <= (i_seq_lt_written || i_walk_we) ? 8'd1 : ((write_age_r == 8'hff) ? 8'hff : write_age_r + 1'b1);
+        walk_age_r <= i_walk_we ? 2'd0 : ((walk_age_r == 2'd3) ? 2'd3 : walk_age_r + 1'b1);
       end
     end
 
     always_comb begin
       if (i_rst_n) begin
-        assume (!i_tx_trigger || (trigger_age_r >= 8'(TRIGGER_GAP)));
-        assume (!(i_seq_lt_written || i_walk_we) || (write_age_r >= 8'(WRITE_GAP)));
+        assume (!(i_seq_lt_written && seq_lt_req));
         assume (!i_walk_we || !i_cfg.enable);
+        assume (!i_cfg.enable || (walk_age_r >= 2'd2));
+        assume (!i_cfg.enable || (i_cfg.frame_length == frame_length_r));
         assume (i_free_valid || (queue_count != '0));
       end
     end
@@ -289,8 +289,15 @@ module mbf_seq_formal
       if (check) begin
         a_never_lost : assert (!trigger_lost);
         a_intake_room : assert (!(i_tx_trigger && i_cfg.enable) || (intake_count != 3'd4));
-        h_single : assert (intake_count <= 3'd1);
-        h_quick : assert ((intake_count == '0) || (trigger_age_r <= 8'd4));
+        h_intake_bound : assert (intake_count <= 3'd3);
+        h_full_ready :
+        assert ((intake_count != 3'd3) || u_dut.word_ready || !i_cfg.enable
+                               || (walk_age_r != 2'd3));
+        h_full_restart :
+        assert ((intake_count != 3'd3) || !i_cfg.enable || (walk_age_r != 2'd3)
+                                 || (u_dut.one_valid_r
+                                     && (u_dut.one_index_r == u_dut.restart_position))
+                                 || (u_dut.read_hit && (u_dut.walk_r == u_dut.restart_position)));
       end
     end
   end

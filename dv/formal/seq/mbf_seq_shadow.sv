@@ -13,6 +13,8 @@ module mbf_seq_shadow
     input  timestamp_t                      i_sample_count,
     input  logic       [   GAP_COUNT_W-1:0] i_gap_count,
     input  logic                            i_decide,
+    // The new line takes over the BUSY run of the newest one
+    input  logic                            i_carry,
     // Allocation and queue head handshake
     input  logic                            i_alloc,
     input  line_tag_t                       i_alloc_tag,
@@ -152,7 +154,9 @@ module mbf_seq_shadow
     end else begin
       lost_r <= intake_lost || (reject && (queue_count_r == '0));
       if (i_alloc) begin
-        rejects_r  <= '0;
+        if (!i_carry) begin
+          rejects_r <= '0;
+        end
         accepted_r <= accepted_r + 1'b1;
       end else if (reject && (queue_count_r != '0)) begin
         if (int'(rejects_r) != REJECT_MAX) begin

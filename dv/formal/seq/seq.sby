@@ -1,23 +1,24 @@
 # Sequencer intake and firing queue, unbounded proofs by k-induction
 #   order   firing order, sequence numbers, nothing lost or duplicated, BUSY
 #           runs, decision and queue progress bounds, any stimulus (k = 4)
-#   spaced  no trigger lost with triggers at the firing-interval rule (k = 8)
+#   burst   no trigger lost with triggers in any cycle, under the interface
+#           rules on table writes, walk writes and free tags (k = 8)
 
 [tasks]
 order
-spaced
+burst
 
 [options]
 mode prove
 order: depth 4
-spaced: depth 8
+burst: depth 8
 
 [engines]
 smtbmc bitwuzla
 
 [script]
 order: read_slang -D SYNTHESIS --top mbf_seq_formal mbf_pkg.sv mbf_seq.sv mbf_seq_shadow.sv mbf_seq_formal.sv
-spaced: read_slang -D SYNTHESIS -G SPACED=1 --top mbf_seq_formal mbf_pkg.sv mbf_seq.sv mbf_seq_shadow.sv mbf_seq_formal.sv
+burst: read_slang -D SYNTHESIS -G LOSSLESS=1 --top mbf_seq_formal mbf_pkg.sv mbf_seq.sv mbf_seq_shadow.sv mbf_seq_formal.sv
 prep -top mbf_seq_formal
 
 [files]

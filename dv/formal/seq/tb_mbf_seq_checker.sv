@@ -43,7 +43,7 @@ module tb_mbf_seq_checker;
   logic        [            2:0]       queue_count;
   logic        [            2:0]       options;
   logic                                track;
-  logic                                spaced;
+  logic                                lossless;
 
   always #5 clk = ~clk;
 
@@ -101,8 +101,9 @@ module tb_mbf_seq_checker;
       .i_trigger_lost  (trigger_lost),
       .i_queue_count   (queue_count),
       .i_decide        (u_dut.decide),
+      .i_carry         (u_dut.carry),
       .i_track         (track),
-      .i_spaced        (spaced)
+      .i_lossless      (lossless)
   );
 
   // --------------------------------------------------------------------------
@@ -123,15 +124,15 @@ module tb_mbf_seq_checker;
   // --------------------------------------------------------------------------
   // Stimulus
   // --------------------------------------------------------------------------
-  int cycle;
-  int trigger_age;
-  int write_age;
-  int accepts = 0;
-  int tokens = 0;
-  int busy_runs = 0;
-  int saturated_runs = 0;
-  int losses = 0;
-  int spaced_triggers = 0;
+  int   cycle;
+  int   accepts = 0;
+  int   tokens = 0;
+  int   busy_runs = 0;
+  int   saturated_runs = 0;
+  int   losses = 0;
+  int   lossless_triggers = 0;
+  int   back_to_back = 0;
+  logic trigger_last = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -143,18 +144,22 @@ module tb_mbf_seq_checker;
       busy_runs += int'(alloc && (u_dut.tail_ctx_r.rejects != '0));
       saturated_runs += int'(!alloc && (alloc_ctx.rejects == '1));
       losses += int'(trigger_lost);
-      spaced_triggers += int'(spaced && tx_trigger);
+      lossless_triggers += int'(lossless && tx_trigger);
+      back_to_back += int'(lossless && tx_trigger && trigger_last);
+      trigger_last <= tx_trigger;
     end
   end
 
   task automatic drive(int mode);
-    // mode 0: dense triggers, 1: consumer stalled, 2: firing-interval rule
-    logic lossless;
-    lossless = (mode == 2);
-    spaced <= lossless;
+    // mode 0: dense triggers, 1: consumer stalled, 2: triggers in bursts down
+    // to one per cycle under the interface rules, which lose nothing
+    logic quiet;
+    lossless <= (mode == 2);
 
-    if (lossless) begin
-      tx_trigger <= (trigger_age >= 17) && ($urandom_range(3) == 0);
+    if (mode == 2) begin
+      // Bursts of triggers every cycle or every second cycle, then pauses
+      quiet = ((cycle / 40) % 3) == 2;
+      tx_trigger <= !quiet && (((cycle / 80) % 2 == 0) || (cycle % 2 == 0));
     end else begin
       tx_trigger <= ($urandom_range(99) < ((mode == 1) ? 30 : 15));
     end
@@ -168,7 +173,7 @@ module tb_mbf_seq_checker;
       req_ready <= ($urandom_range(99) < 60);
     end
     free_tag <= line_tag_t'($urandom);
-    if (lossless && (queue_count == '0)) begin
+    if ((mode == 2) && (queue_count == '0)) begin
       free_valid <= 1'b1;
     end else begin
       free_valid <= ($urandom_range(99) < 85);
@@ -176,8 +181,10 @@ module tb_mbf_seq_checker;
 
     seq_lt_rdata <= {random_word0(), random_word0()};
     seq_entry0   <= {random_word0(), random_word0()};
-    if (lossless) begin
-      seq_lt_written <= (write_age >= 3) && ($urandom_range(9) == 0);
+
+    // The register file takes no table write while the sequencer reads
+    if (mode == 2) begin
+      seq_lt_written <= !seq_lt_req && ($urandom_range(3) == 0);
     end else begin
       seq_lt_written <= ($urandom_range(19) == 0);
     end
@@ -185,23 +192,32 @@ module tb_mbf_seq_checker;
     bank_active  <= bank_set_t'($urandom);
     swap_pending <= ($urandom_range(7) == 0) ? bank_set_t'($urandom) : '0;
     swap_frame   <= bank_set_t'($urandom);
-
-    walk_we      <= !lossless && ($urandom_range(199) == 0);
-    walk_wdata   <= line_index_t'($urandom_range(7));
     track        <= ($urandom_range(3) == 0);
+    walk_wdata   <= line_index_t'($urandom_range(7));
 
-    if (!lossless && ($urandom_range(499) == 0)) begin
-      cfg.enable       <= 1'b0;
-      cfg.frame_length <= 9'($urandom_range(1, 12));
-    end else begin
+    // Walk writes only while disabled, and the enable write follows at least
+    // two cycles later, as APB transfers do
+    if (mode != 2) begin
+      walk_we <= ($urandom_range(199) == 0);
+      if ($urandom_range(499) == 0) begin
+        cfg.enable       <= 1'b0;
+        cfg.frame_length <= 9'($urandom_range(1, 12));
+      end else begin
+        cfg.enable <= 1'b1;
+      end
+    end else if ((cycle % 400) == 100) begin
+      cfg.enable <= 1'b0;
+      walk_we    <= 1'b0;
+    end else if ((cycle % 400) == 102) begin
+      walk_we <= 1'b1;
+    end else if ((cycle % 400) == 103) begin
+      walk_we <= 1'b0;
+    end else if ((cycle % 400) == 105) begin
       cfg.enable <= 1'b1;
+    end else begin
+      walk_we <= 1'b0;
     end
   endtask
-
-  always @(posedge clk) begin
-    trigger_age <= tx_trigger ? 1 : trigger_age + 1;
-    write_age   <= seq_lt_written ? 1 : write_age + 1;
-  end
 
   initial begin
     // Losses are part of the stimulus here, so the sequencer's own loss
@@ -228,9 +244,7 @@ module tb_mbf_seq_checker;
     walk_we          = 1'b0;
     walk_wdata       = '0;
     track            = 1'b0;
-    spaced           = 1'b0;
-    trigger_age      = 100;
-    write_age        = 100;
+    lossless         = 1'b0;
     repeat (4) @(posedge clk);
 
     for (cycle = 0; cycle < CYCLES; cycle++) begin
@@ -243,10 +257,10 @@ module tb_mbf_seq_checker;
     repeat (4) @(posedge clk);
 
     $display(
-        "accepts %0d, tokens %0d, BUSY runs %0d, saturated runs %0d, losses %0d, spaced triggers %0d",
-        accepts, tokens, busy_runs, saturated_runs, losses, spaced_triggers);
+        "accepts %0d, tokens %0d, BUSY runs %0d, saturated runs %0d, losses %0d, lossless triggers %0d, back to back %0d",
+        accepts, tokens, busy_runs, saturated_runs, losses, lossless_triggers, back_to_back);
     if ((accepts < 1000) || (tokens == 0) || (busy_runs == 0) || (saturated_runs == 0)
-        || (losses == 0) || (spaced_triggers < 100)) begin
+        || (losses == 0) || (lossless_triggers < 1000) || (back_to_back < 1000)) begin
       $display("FAIL tb_mbf_seq_checker stimulus missed a case");
       $fatal(1);
     end
