@@ -150,16 +150,20 @@ sample. Members of a compounding group must share one depth step.
 4.3 Firing order and descriptors
 --------------------------------
 
-Every trigger received while the block is enabled yields exactly one
-descriptor, for a complete line or for a flagged drop, in firing order, with
-the exceptions below.
+Every trigger received while the block is enabled is decided, in arrival
+order, as a line, a drop token or a BUSY reject (section 6). The descriptors
+follow firing order by the rules below.
 
-* A compounding group yields one descriptor, at the position of its last
-  member, holding the member count. Its other members yield none.
-* A run of triggers rejected because the firing queue is full yields one BUSY
-  descriptor, right after the descriptor of the newest queued line, holding
-  the number of triggers in the run and the timestamp and table index of the
-  first.
+* A line or token that is not part of a compounding group yields one
+  descriptor, for a complete line or for a flagged drop.
+* A compounding group yields exactly one descriptor, at the position of the
+  line or token that closes it, holding the member count. Its other lines and
+  tokens yield none (section 6.6).
+* A run of triggers rejected as BUSY yields one BUSY descriptor, right after
+  the descriptor of the line or token it follows, holding the number of
+  triggers in the run and the timestamp and table index of the first. Runs
+  inside a compounding group are written after the group's descriptor
+  (section 6.6).
 
 Triggers while the block is disabled are ignored and yield no descriptor.
 
@@ -535,20 +539,35 @@ descriptor. A trigger taken while enabled is stamped with i_sample_count and
 i_gap_count of that cycle and placed in a four-entry intake queue. It is
 decided even if the block is disabled before its turn.
 
-The sequencer keeps word 0 of the walk entry of both line-table banks
-prefetched, so a trigger is decided in the cycle after it arrives when the
-intake is empty. After each decision or WALK_POS write the prefetch takes two
-cycles, so triggers must be at least three cycles apart on average and no more
-than four may wait at once. A trigger that finds the intake full is lost
-(section 5).
+The sequencer decides the oldest trigger of the intake in every cycle in which
+it holds word 0 of the walk entry of both line-table banks. Each decision reads
+word 0 of next(p), the entry that the walk moves to unless the decision
+restarts it (section 6.2), and the next decision uses that read data at once.
+Word 0 of the restart target next(0) is kept from the last decision made at
+that position, for as long as the sequencer has read the table in every cycle
+since. Triggers are therefore decided one per cycle, in arrival order, and a
+trigger that finds the intake empty is decided in the cycle after it arrives.
+A decision waits one cycle for a new read after a restart whose target word is
+not kept, and two cycles after reset, after a WALK_POS write, and after a
+register write to word 0 of the walk entry that lands in a cycle without a
+decision.
+
+Because the register file grants no line-table write in a cycle in which the
+sequencer reads, these waits cannot repeat while triggers come in every cycle,
+and at most three triggers wait in the intake. A trigger in every cycle thus
+never finds the intake full, provided that FRAME_LEN does not change while the
+block is enabled and that ENABLE is set no sooner than the third cycle after a
+WALK_POS write, both of which the register rules and separate APB transfers
+ensure. Every trigger is queued or counted in a BUSY run at any spacing down to
+one per cycle. While triggers arrive in every cycle the sequencer reads the
+line table in every cycle, and line setup and register access to the line
+table wait until the triggers leave a free cycle.
 
 Line-table writes do not hold up decisions. A write to word 0 of the walk entry
-of either bank that lands while the prefetch is being read is merged into it.
-One that lands after the prefetch is complete starts a new read, and a trigger
-already waiting in that cycle is still decided on the held words, which the
-write cannot change because the bank it targets is neither active nor pending.
-Writes to any other table word leave the prefetch alone. Software can therefore
-load the shadow bank at the full APB rate during a scan.
+of either bank that lands while the word is being read is merged into it.
+One that lands after the read starts a new read. Writes to any other table
+word leave the held words alone. Software can therefore load the shadow bank
+at the full APB rate during a scan.
 
 6.2 Walk and decision
 ---------------------
@@ -616,9 +635,10 @@ firing queue, so tokens keep firing order. On acceptance the sequencer
 allocates the tag offered by the context store, writes the context and pushes
 the request. The context holds seq, index (the entry used, 0 after a restart),
 the received tx_desc, the trigger timestamp, the captured banks, the cause
-(NONE, SEQUENCE or CONFIG), the ADC gap count of the trigger cycle and the BUSY
-run of section 5. The request carries the same tag, index, banks, timestamp and
-gap count, and token = 1 when the cause is not NONE. ctx.seq starts at 0 after
+(NONE, SEQUENCE or CONFIG), the ADC gap count of the trigger cycle, the group
+place of the entry used (section 6.6), and the BUSY run and group skip of
+section 6.5. The request carries the same tag, index, banks, timestamp and gap
+count, and token = 1 when the cause is not NONE. ctx.seq starts at 0 after
 reset and counts lines and tokens in firing order, modulo 2^16. The queue head
 is held stable while i_req_ready is low.
 
@@ -626,20 +646,131 @@ is held stable while i_req_ready is low.
 -------------------------------
 
 A trigger that finds the firing queue full or no free tag is rejected as BUSY.
-It takes no tag and writes nothing to the queue, but the walk advances and
-swaps apply as for any other decision. The rejection is counted in the context
-of the newest line or token still in the firing queue: rejects counts the run
-(saturating at 255), and reject_timestamp and reject_index hold the timestamp and
-table index of the first trigger of the run. The DMA writes one BUSY drop
-descriptor for the run right after that line's descriptor. A run stops growing
-when a newer line is queued or the line leaves the queue.
+It takes no tag and writes nothing to the queue, but it is decided against the
+walk entry like any other trigger: its index (p, or 0 after a restart), the
+walk after it and the swaps it applies follow sections 6.2 and 5.5, and it
+takes the group place of its entry (section 6.6).
+
+The rejection is counted in the context of the newest line or token still in
+the firing queue: rejects counts the run (saturating at 255), and
+reject_timestamp and reject_index hold the timestamp and table index of the
+first trigger of the run. A run stops growing when a newer line or token is
+queued or the newest one leaves the queue. The DMA writes one BUSY drop
+descriptor for the context right after that line's or token's own descriptor.
+The fields of the BUSY descriptor are listed below.
+
+.. table:: BUSY descriptor
+
+   ===================  ========================================================
+   Field                Content
+   ===================  ========================================================
+   seq                  The next descriptor number after the line's descriptor
+   timestamp            reject_timestamp, the first rejected trigger's timestamp
+   overrange_count      rejects, 1 to 255
+   index                reject_index, the first rejected trigger's index
+   state, cause         3, BUSY
+   samples, flags,      0
+   members_minus_one,
+   beams_minus_one,
+   out_mode
+   ===================  ========================================================
+
+A line or token of a compounding group that does not close it yields no
+descriptor, so its run is carried. When the next line or token accepted
+continues that group (section 6.6), it starts with the run of the previous one
+in its own context: its rejects begin at the carried count and its
+reject_timestamp and reject_index are those of the carried run. The rejects
+that follow it add to that count. When the next line or token does not
+continue the group, the group is broken off at the previous one, whose
+descriptor then carries the run. All rejected triggers between the first
+line or token of a group and the next line or token after the group therefore
+give one BUSY descriptor, right after the group's descriptor, with their total
+count and the timestamp and index of the first of them.
+
+The context also counts in group_skip the group places that the run takes
+(section 6.6). group_skip starts at 0 when the line or token is queued, and a
+rejected trigger counted in its run adds 1 while every earlier trigger of the
+run did so and the rejected trigger's entry is the next place of the line's
+group. The first rejected trigger that fails this ends the counting for the
+run.
 
 A trigger is lost, with no descriptor, when it finds the intake queue full or
-when it is rejected as BUSY while the firing queue is empty (all 16 tags held by
-lines past the queue). Both set EVENTS.TRIGGER_LOST and fail an assertion in
-simulation. Neither occurs with triggers spaced by the firing-interval rule.
+when it is rejected as BUSY while the firing queue is empty (all 16 tags held
+by lines past the queue). Both set EVENTS.TRIGGER_LOST and fail an assertion in
+simulation. The first does not occur under the conditions of section 6.1. The
+second can occur when lines waiting for their descriptors hold all 16 tags.
 
-6.6 Banks of a line
+6.6 Compounding groups
+----------------------
+
+A line-table entry is a group place when the build has HAS_COMPOUND, its
+out_mode is 0 and its comp_members_minus_one is G - 1 > 0. Its place is
+m = comp_member in a group of G members with the length L and decimation R of
+its word 0. Every decided trigger takes the place of the entry it used (entry
+0 after a restart), whether it becomes a line, a drop token or a BUSY reject,
+and whatever the cause of a token. The context of a line or token holds its
+place (ctx.place), and lines and tokens are called items below.
+
+The accumulator takes the items in firing order. An item continues the open
+group when its place has the G, L and R of the group and its m is the place
+that the group expects. An item with a place that does not continue the open
+group opens a new group. Let s be the group_skip of an item at place m
+(section 6.5), the number of places after m that BUSY rejects took. The group
+then expects place m + s + 1, and the item closes the group when m + s = G - 1.
+An item without a place, or with a place that does not continue the open
+group, breaks the open group off before the item.
+
+A group yields exactly one descriptor. It is written at the position of the
+item that closes the group, or, for a group broken off, right before the
+descriptor of the item that broke it off. An open group stays open until the
+next item arrives. The group is complete only when all of the following hold,
+and otherwise it is a COMPOUND drop:
+
+* It was opened at place 0 and every place 0 to G - 1 was taken by a line, in
+  order.
+* No place was taken by a token or a BUSY reject.
+* No line of the group was dropped for any cause (ADC, OVERRUN, WINDOW, DELAY,
+  OVERFLOW or AXI), the closing line included.
+
+The fields of the group's descriptor depend on how the group ended, as the
+following table shows. A dropped group writes no sample and no overrange count.
+
+.. table:: Descriptor of a compounding group
+
+   ===============================  ==================  =================  ==========
+   End of the group                 index, timestamp    members_minus_one  state, cause
+   ===============================  ==================  =================  ==========
+   A line closes it, complete       the closing line's  G - 1              2, 0
+   A line closes it, dropped        the closing line's  G - 1              3, COMPOUND
+   A token closes it                the token's         0                  3, COMPOUND
+   Broken off by the next item      the group's last    0                  3, COMPOUND
+                                    item's
+   ===============================  ==================  =================  ==========
+
+A complete group's data is the weighted sum of its lines (datapath section 9).
+The BUSY descriptor of the group, when any trigger between the group's first
+item and the next item after the group was rejected, follows the group's
+descriptor (section 6.5).
+
+Some cases, for a group of G = 4 with places 0 to 3, are listed below. L0 is
+the line at place 0, T1 a token at place 1, B a BUSY reject and X an item
+without a place.
+
+.. table:: Examples of groups
+
+   ========================  ===========================================================
+   Firing order              Descriptors
+   ========================  ===========================================================
+   L0 L1 L2 L3               L3 complete
+   T0 L1 L2 L3               L3 COMPOUND
+   L0 L1 L2 T3               T3 COMPOUND
+   L0 B B L3                 L3 COMPOUND, then BUSY of 2 (s = 2 at L0)
+   L0 L1 B B X               L1 COMPOUND, BUSY of 2, then X (L1 closes, s = 2)
+   L0 B L2 L3 B X            L3 COMPOUND, BUSY of 2 (first B's timestamp), then X
+   L0 L1 X                   L1 COMPOUND (broken off, token descriptor), then X
+   ========================  ===========================================================
+
+6.7 Banks of a line
 -------------------
 
 The bank set is fixed when the trigger is decided. Each table uses its active
@@ -648,7 +779,7 @@ trigger (registers section 5.2). The captured set goes into the context and the
 request, and the line uses it from then on. Its tag keeps those banks in use
 until it is released.
 
-6.7 Early triggers
+6.8 Early triggers
 ------------------
 
 Let T be the timestamp and L the length of the last trigger accepted as a
@@ -658,15 +789,17 @@ EVENTS.EARLY_TRIGGER and sends one line event with flags.early_trigger for the
 new tag in the cycle after the allocation. Tokens and BUSY rejects are not
 checked and do not move T.
 
-6.8 Line context store
+6.9 Line context store
 ----------------------
 
 The store has 16 tags. The offered free tag is the lowest-numbered free one. A
 tag is allocated on i_alloc, which writes the whole context and sets the status
 to cause = ctx.cause, flags = 0 and overrange count = 0. While i_alloc is low the
-reject fields of i_alloc_ctx (rejects, reject_timestamp, reject_index) are
-copied every cycle into the context of the most recently allocated tag as long
-as that tag is allocated. This is how a BUSY run reaches the context.
+reject fields and the group skip of i_alloc_ctx (rejects, reject_timestamp,
+reject_index, group_skip) are copied every cycle into the context of the most
+recently allocated tag as long as that tag is allocated. This is how a BUSY run
+reaches the context. Once that tag is freed, nothing is copied until the next
+allocation, which writes the whole context of the new line.
 
 Settings from the delay engine (i_cfg_we) are written to the tag given. Line
 events update the status of their tag in the cycle after they arrive. The first
@@ -886,7 +1019,10 @@ BUSY run                The line context shows ``rejects`` not 0. One extra
 
 The cause written in a final descriptor is the cause in the line status at the
 time the descriptor is built if there is one, and otherwise the DMA's own
-OVERFLOW or AXI cause. A token always shows the cause in its context.
+OVERFLOW or AXI cause. A token shows the cause in its context, or the cause in
+its status when the context has none. A line or token whose context holds a
+compounding group place (ctx.place.valid) is the descriptor of its group
+(section 6.6), so any of these causes is written as COMPOUND for it.
 
 7.6 Status outputs
 ------------------
@@ -925,9 +1061,9 @@ table below. A line keeps the first cause that is reported for it.
    * - Transmit descriptor index differs from the walk's entry
      - 1 SEQUENCE
      - Drop token, the walk advances (section 6)
-   * - Trigger while the firing queue is full
+   * - Trigger while the firing queue is full or no tag is free
      - 2 BUSY
-     - Counted into the run's BUSY descriptor (section 4.3)
+     - Counted into the run's BUSY descriptor (section 6.5)
    * - Entry invalid, asks for a removed option, more than two beams at
        R = 1, a compounded line longer than 4,096 decimated samples, a depth
        step below 1/2, or an entry other than 0 that expects entry 0's
@@ -954,9 +1090,10 @@ table below. A line keeps the first cause that is reported for it.
        descriptor
      - 9 AXI
      - Line dropped, no further data of the line is sent
-   * - Member of a compounding group dropped or missing
+   * - Place of a compounding group taken by a token or a BUSY reject, or
+       missing, or a line of the group dropped for any cause
      - 10 COMPOUND
-     - Group dropped
+     - Group dropped, one descriptor (section 6.6)
    * - AXI error response on a final descriptor
      - none
      - Status bit and interrupt only
@@ -971,7 +1108,7 @@ table below. A line keeps the first cause that is reported for it.
      - Flag in the descriptor, line kept
 
 Section 5.6 gives the outcome wherever two register or table requests meet,
-and section 4.3 the outcome of triggers that meet a full firing queue.
+and section 6.5 the outcome of triggers that meet a full firing queue.
 
 A pair with zero weight in both the current and the next aperture zone never
 raises OVERRUN, WINDOW or DELAY. Its index is clamped.

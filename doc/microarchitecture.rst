@@ -107,7 +107,30 @@ cause, BUSY run), the back-end settings written at setup, and the status
 collected on the way (first drop cause, flags, overrange count). Units report
 a drop or a flag as one event for the line's tag. The first drop cause stands.
 
-2.4 Back-end latency
+The sequencer fixes the group place of every line and token from word 0 of its
+entry, counts in the newest line's context the group places that a BUSY run
+takes, and hands the run of a line that the accumulator will absorb to the
+next line of its group. The accumulator and the sequencer judge "continues
+the group" by the same rule, so the run lands on the context that writes the
+group's descriptor without any transfer between tags.
+
+2.4 Sequencer decisions
+-----------------------
+
+The sequencer decides one trigger per cycle. Each decision reads word 0 of the
+entry after the walk position, where the walk goes unless the decision
+restarts it, and the next decision takes that word straight from the table
+output. The read address is computed from the walk position register alone,
+so no path runs from the table output back to the table address. The word of
+the walk position is held in a register while no trigger waits, and the word
+of the restart target is kept from the last decision made there while the
+sequencer reads in every cycle. The intake queue absorbs the cycle that a
+restart to another target costs and the two cycles of a new read after reset,
+a WALK_POS write or a register write to the walk entry. The path from the
+table output through the restart and mismatch checks and the configuration
+checks to the walk, queue and context registers is one cycle long.
+
+2.5 Back-end latency
 --------------------
 
 The latencies below are fixed. The tap path is delayed by the sum of the
@@ -308,15 +331,17 @@ cycle before the constants of a line are computed until o_setup_done.
 6.1 Groups
 ----------
 
-A line is a member of a compounding group when it is a beam line
-(``out_mode = OUT_BEAM``) with ``comp_members_minus_one = G - 1 > 0``. Its
-``comp_member`` gives its place ``m`` in the group. A group is open from its
-first member until its last member arrives or it is abandoned. A line continues
-the open group only when it is the expected next member: the same ``G``,
-``length`` and ``decim_minus_one`` as member 0, and ``m`` one above the previous
-member. Members other than the last produce no beats. Each of their tags is
-released on ``o_release_*`` once the next member has been accumulated, or when
-the group ends, so the group always holds one tag.
+The accumulator follows the group rules of the interface specification
+(section 6.6) on the context of each line or token, not on its settings, so
+tokens are placed like lines. ``ctx.place`` gives the place ``m`` in a group of
+``G`` with its length and decimation, and ``ctx.group_skip`` the places ``s``
+that BUSY rejects took after it. At the first beat of a line or token the
+accumulator decides its role once. A group is open from the item that opens
+it until an item closes it (``m + s = G - 1``) or it is broken off. Lines
+other than the closing one produce no beats, and tokens other than the
+closing one are absorbed. Each absorbed item's tag is held until the next item
+has been accumulated, or released when a token is absorbed in its place, so
+an open group always holds one tag.
 
 6.2 Outcomes
 ------------
@@ -330,28 +355,26 @@ A group ends in exactly one of the ways below. The drop is one
 
    * - Case
      - Outcome
-   * - All members in order, none dropped
-     - The last member's line carries the sums, with a ``compound_saturated``
-       event on its tag if any clamp occurred.
-   * - A member dropped upstream (``line_status.cause != DROP_NONE``), or a
-       drop token in a member's place
-     - The last member's line carries zero data and a COMPOUND drop on its tag,
-       sent when its first beat enters.
-   * - A token in the last member's place
+   * - A line closes an intact group
+     - The line carries the sums, with a ``compound_saturated`` event on its
+       tag if any clamp occurred.
+   * - A line closes a group that is broken (opened at ``m > 0``, a token or a
+       BUSY reject in a place, a member dropped upstream, or the closing line
+       itself dropped when its first beat enters)
+     - The line carries zero data and a COMPOUND drop on its tag, sent when
+       its first beat enters.
+   * - A token closes the group
      - The token passes, with a COMPOUND drop on its tag.
-   * - Another line arrives while the group is open (not the expected member,
-       a plain or tap line, or a different length)
+   * - An item arrives that does not continue the open group (no place, a
+       tap line, a different ``G``, length or decimation, or not the expected
+       place)
      - A drop token (start, last and token set) on the held tag is inserted one
-       cycle ahead of that line, with a COMPOUND drop on the held tag. The line
+       cycle ahead of that item, with a COMPOUND drop on the held tag. The item
        is then handled as if no group were open.
-   * - A member ``m > 0`` arrives with no open group
-     - It opens a group that is already dropped. If it is the last member, it
-       passes with zero data and a COMPOUND drop.
 
-A token that arrives while a group is open always counts as the expected member,
-because tokens carry no line settings. A token with no open group passes
-through. A drop of the last member that is already in its line status when its
-first beat enters also gives the COMPOUND event.
+A drop of the closing line that reaches its line status only after its first
+beat, and a drop by the DMA itself, are turned into COMPOUND by the DMA, which
+writes COMPOUND for any dropped line or token whose context holds a place.
 
 6.3 Event and release timing
 ----------------------------
