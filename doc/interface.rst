@@ -163,7 +163,7 @@ follow firing order by the rules below.
   the descriptor of the line or token it follows, holding the number of
   triggers in the run and the timestamp and table index of the first. Runs
   inside a compounding group are written after the group's descriptor
-  (section 6.6).
+  (sections 6.5 and 6.6).
 
 Triggers while the block is disabled are ignored and yield no descriptor.
 
@@ -733,7 +733,7 @@ and otherwise it is a COMPOUND drop:
   OVERFLOW or AXI), the closing line included.
 
 The fields of the group's descriptor depend on how the group ended, as the
-following table shows. A dropped group writes no sample and no overrange count.
+following table shows. The other fields follow section 7.
 
 .. table:: Descriptor of a compounding group
 
