@@ -175,8 +175,9 @@ module mbf_seq
   // --------------------------------------------------------------------------
   // Word 0 of the walk entry
   // --------------------------------------------------------------------------
-  function automatic line_index_t following(line_index_t position);
-    if ((LINE_INDEX_W + 1)'(position) + 1'b1 >= i_cfg.frame_length) begin
+  function automatic line_index_t following(line_index_t position,
+                                            logic [LINE_INDEX_W:0] frame_length);
+    if ((LINE_INDEX_W + 1)'(position) + 1'b1 >= frame_length) begin
       following = '0;
     end else begin
       following = position + 1'b1;
@@ -206,8 +207,8 @@ module mbf_seq
   // target is kept from the last decision made there, valid while the
   // sequencer has read in every cycle since, because the table takes writes
   // only in cycles without a sequencer read.
-  assign walk_ahead       = following(walk_r);
-  assign restart_position = following('0);
+  assign walk_ahead       = following(walk_r, i_cfg.frame_length);
+  assign restart_position = following('0, i_cfg.frame_length);
   assign read_hit         = read_valid_r && (read_index_r == walk_r);
   assign one_hit          = one_valid_r && (one_index_r == walk_r);
 
