@@ -1235,7 +1235,7 @@ module tb_mbf_seq #(
     end
 
     // ------------------------------------------------------------------------
-    // BUSY runs during compounding groups of 4 and 16, starting on each
+    // BUSY runs during compounding groups of 4 and 13, starting on each
     // member: the places the run takes are counted in the member's context,
     // and a later member of the same group takes the run over
     // ------------------------------------------------------------------------
@@ -1255,7 +1255,7 @@ module tb_mbf_seq #(
         request_swap(4'b0001, 4'b0000);
         set_frame(TABLE_ENTRIES);
         set_enable(1'b1);
-        for (int k = 0; k < size; k += (size > 4) ? 3 : 1) begin
+        for (int k = 0; k < size; k++) begin
           for (int run = 1; run <= 3; run++) begin
             int descs[$];
             drain();
