@@ -96,6 +96,30 @@ table and its position scaled to sample-distance units, then a done pulse.
 The aperture engine and the rotation unit keep the broadcast in shadow state
 and switch to it on the F0 beat that carries the new line's start marker.
 
+Each unit's share of a line switch (section 4.4 of the interface) is listed
+below. The shares overlap, so the switch costs the largest of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Unit
+     - Cycles lost at the switch
+   * - Delay engine
+     - None when the next setup is done before the last sample of the
+       previous line leaves the tracker. Otherwise the start beat reaches F0
+       at most 6 cycles after ``o_setup_done``.
+   * - Delay buffer
+     - The start beat is ready at most 8 cycles after the previous line's
+       last beat when its samples are already in the ring (section 3.5 of
+       the datapath).
+   * - Aperture engine
+     - Zones 0 and 1 are ready at most 15 cycles after ``o_setup_done``, with
+       the channels broadcast in channel order (section 5.6 of the
+       datapath).
+
+``mbf_top`` asserts the bound of 16 cycles on every switch.
+
 2.3 Line context store
 ----------------------
 
@@ -283,8 +307,8 @@ o_setup_entry_valid       One cycle after the last line-table word, with o_setup
                           cycle with o_cfg_tag and o_cfg.
 o_setup_origin            Valid when o_setup_done pulses, and held until the next
                           o_setup_entry_valid.
-o_setup_elem_valid        64 pulses, one per channel, in the order of the geometry
-                          reads, with o_setup_channel, o_setup_elem and o_setup_pos.
+o_setup_elem_valid        64 pulses, one per channel, in channel order 0 to 63, with
+                          o_setup_channel, o_setup_elem and o_setup_pos.
 o_setup_done              One pulse after the last channel. o_next_valid rises in the
                           next cycle.
 ========================  =============================================================
@@ -303,23 +327,35 @@ sample, exactly.
 5.3 Delay error
 ---------------
 
-A pair whose unclamped fraction is below -1 sample (f < -32) is a delay error
-when i_active[c][b] is high in the cycle the sample is taken at F0
-(o_front_valid and i_advance). The first such sample of a line sends one
+A pair whose unclamped fraction lies outside the applied range, below -1
+sample (f < -32) or above 63/32 sample (f > 63), is a delay error when
+i_active[c][b] is high in the cycle the sample is taken at F0 (o_front_valid
+and i_advance). The first such sample of a line sends one
 o_event with cause DROP_DELAY, the line's tag, no flags and a zero overrange
 count, one cycle after that sample. No further event is sent for the line.
-The datapath continues with o_frac = -32 on the pair. Tap lines and token
-beats raise no delay error.
+The datapath continues with o_frac clamped to -32 or 63 on the pair. Tap
+lines and token beats raise no delay error.
 
 5.4 Saturation
 --------------
 
 o_frac is held at 63 when the pointer lags the delay by two samples or more,
-which a depth step that follows the fastest beam of the line never causes.
-The pointer is held at 0 for a negative delay and at 65535 above the pointer
-range. Neither case raises an event.
+which a depth step that follows the fastest beam of the line never causes,
+and at -32 when the delay falls more than one sample below the pointer. The
+pointer is held at 0 for a negative delay and at 65535 above the pointer
+range, and the fraction then leaves its range. Each of these is a delay error
+on an active pair (section 5.3) and is clamped silently only on a pair that
+is not active.
 
-5.5 Geometry scale
+5.5 Setup time
+--------------
+
+Setup is done (o_setup_done) at most 128 cycles after its request is taken,
+not counting the cycles in which o_lt_req or o_geo_req is high without its
+grant. With every read granted at once it takes 120 cycles (section 4.7 of the
+datapath). An assertion checks the bound on every setup.
+
+5.6 Geometry scale
 ------------------
 
 i_geo_scale is taken through a register, so a scale must be stable from one
