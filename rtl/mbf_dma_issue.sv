@@ -270,8 +270,12 @@ module mbf_dma_issue
     f_final_desc.overrange_count = f_status.overrange_count;
     f_final_desc.flags           = f_status.flags;
     f_final_desc.cause           = f_cause;
+    // A token in a group's place counts the places the group reached
     if (i_rec_token[f_index]) begin
       f_final_desc.state = DESC_DROPPED;
+      if (f_ctx.place.valid) begin
+        f_final_desc.members_minus_one = f_ctx.place.member + f_ctx.group_skip;
+      end
     end else begin
       f_final_desc.state             = (f_cause == DROP_NONE) ? DESC_COMPLETE : DESC_DROPPED;
       f_final_desc.members_minus_one = f_cfg.comp_members_minus_one;
