@@ -762,9 +762,9 @@ following table shows. The other fields follow section 7.
    ===============================  ==================  =================  ==========
    A line closes it, complete       the closing line's  G - 1              2, 0
    A line closes it, dropped        the closing line's  G - 1              3, COMPOUND
-   A token closes it                the token's         0                  3, COMPOUND
-   Broken off by the next item      the group's last    0                  3, COMPOUND
-                                    item's
+   A token closes it                the token's         G - 1              3, COMPOUND
+   Broken off by the next item      the group's last    m + s of that      3, COMPOUND
+                                    item's              item
    ===============================  ==================  =================  ==========
 
 A complete group's data is the weighted sum of its lines (datapath section 9).
@@ -910,7 +910,9 @@ Bits        Field                  Content
                                    overrange, 112 compounding saturated, 113
                                    filter saturated
 117:114     ``members_minus_one``  Member firings of a compounding group minus
-                                   one (0 for a token and a BUSY descriptor)
+                                   one, and the last place reached for a group
+                                   broken off (section 6.6). 0 for a token
+                                   outside a group and a BUSY descriptor
 119:118     ``beams_minus_one``    Beams in the slot minus one (0 for a token
                                    and a BUSY descriptor)
 120         ``out_mode``           0 beam line, 1 tap line
