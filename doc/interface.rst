@@ -579,7 +579,8 @@ never finds the intake full, provided that FRAME_LEN does not change while the
 block is enabled and that ENABLE is set no sooner than the third cycle after a
 WALK_POS write, both of which the register rules and separate APB transfers
 ensure. Every trigger is queued or counted in a BUSY run at any spacing down to
-one per cycle. While triggers arrive in every cycle the sequencer reads the
+one per cycle, apart from the case of no free tag with an empty firing queue
+(section 6.5). While triggers arrive in every cycle the sequencer reads the
 line table in every cycle, and line setup and register access to the line
 table wait until the triggers leave a free cycle.
 
