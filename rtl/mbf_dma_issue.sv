@@ -264,6 +264,11 @@ module mbf_dma_issue
       f_cause = f_local_cause;
     end
 
+    // A token or a drop in a compounding group's place drops the group
+    if (f_ctx.place.valid && (f_cause != DROP_NONE)) begin
+      f_cause = DROP_COMPOUND;
+    end
+
     f_final_desc                 = '0;
     f_final_desc.seq             = f_pos_r.seq;
     f_final_desc.timestamp       = f_ctx.timestamp;
@@ -272,8 +277,12 @@ module mbf_dma_issue
     f_final_desc.overrange_count = f_status.overrange_count;
     f_final_desc.flags           = f_status.flags;
     f_final_desc.cause           = f_cause;
+    // A token in a group's place counts the places the group reached
     if (i_rec_token[f_index]) begin
       f_final_desc.state = DESC_DROPPED;
+      if (f_ctx.place.valid) begin
+        f_final_desc.members_minus_one = f_ctx.place.member + f_ctx.group_skip;
+      end
     end else begin
       f_final_desc.state             = (f_cause == DROP_NONE) ? DESC_COMPLETE : DESC_DROPPED;
       f_final_desc.members_minus_one = f_cfg.comp_members_minus_one;
