@@ -57,6 +57,7 @@ module mbf_seq
   localparam int QUEUE_DEPTH = 4;
   localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam logic [TIME_W-1:0] SWITCH_CYCLES = 16;
+  localparam logic [TIME_W-1:0] INTERVAL_MIN = 144;
   localparam logic [DEPTH_STEP_W-1:0] DEPTH_STEP_MIN = 14'h2000;
   localparam int COMP_SAMPLES_LOG2 = 12;
   localparam logic [REJECT_COUNT_W-1:0] REJECT_MAX = '1;
@@ -290,10 +291,11 @@ module mbf_seq
   drop_cause_e                  cause;
   logic                         early;
   logic         [   TIME_W-1:0] since_previous;
+  logic         [   TIME_W-1:0] interval_nxt;
   logic         [QUEUE_PTR_W:0] queue_count_r;
   seq_num_t                     seq_r;
   timestamp_t                   previous_ts_r;
-  line_len_t                    previous_len_r;
+  logic         [   TIME_W-1:0] previous_interval_r;
   logic                         previous_valid_r;
   line_ctx_t                    new_ctx;
   line_ctx_t                    tail_ctx_r;
@@ -347,7 +349,11 @@ module mbf_seq
 
   // Firing-interval rule against the previous accepted line
   assign since_previous = head.timestamp - previous_ts_r;
-  assign early = previous_valid_r && (since_previous < TIME_W'(previous_len_r) + SWITCH_CYCLES);
+  assign early = previous_valid_r && (since_previous < previous_interval_r);
+
+  // Setup time bounds the interval of short lines
+  assign interval_nxt = (TIME_W'(entry_used.length) + SWITCH_CYCLES > INTERVAL_MIN)
+                        ? TIME_W'(entry_used.length) + SWITCH_CYCLES : INTERVAL_MIN;
 
   assign queue_room = i_free_valid && (queue_count_r != (QUEUE_PTR_W + 1)'(QUEUE_DEPTH));
   assign accept = decide && queue_room;
@@ -387,13 +393,13 @@ module mbf_seq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      walk_r           <= '0;
-      seq_r            <= '0;
-      previous_valid_r <= 1'b0;
-      previous_ts_r    <= '0;
-      previous_len_r   <= '0;
-      tail_ctx_r       <= '0;
-      tail_skip_open_r <= 1'b0;
+      walk_r              <= '0;
+      seq_r               <= '0;
+      previous_valid_r    <= 1'b0;
+      previous_ts_r       <= '0;
+      previous_interval_r <= '0;
+      tail_ctx_r          <= '0;
+      tail_skip_open_r    <= 1'b0;
     end else begin
       if (i_walk_we) begin
         walk_r <= i_walk_wdata;
@@ -408,7 +414,7 @@ module mbf_seq
         if (cause == DROP_NONE) begin
           previous_valid_r <= 1'b1;
           previous_ts_r    <= head.timestamp;
-          previous_len_r   <= entry_used.length;
+          previous_interval_r <= interval_nxt;
         end
       end else if (reject && (queue_count_r != '0)) begin
         if (tail_ctx_r.rejects == '0) begin

@@ -390,7 +390,7 @@ module mbf_scoreboard
     int     last_length = -1;
     foreach (triggers[t]) begin
       if (rejected[t] || !triggers[t].result.accepted) continue;
-      if (last_length >= 0 && triggers[t].sample - last_sample < longint'(last_length + 16)) begin
+      if (last_length >= 0 && triggers[t].sample - last_sample < ((last_length + 16 > 144) ? longint'(last_length + 16) : 144)) begin
         return 1'b1;
       end
       last_sample = triggers[t].sample;

@@ -420,10 +420,10 @@ module tb_mbf_seq #(
       m_alloc_expected.push_back(ctx);
       early = 1'b0;
       if (cause == DROP_NONE) begin
-        early = m_prev_valid && ((longint'(ts) - m_prev_ts) < longint'(m_prev_len + 16));
+        early = m_prev_valid && ((longint'(ts) - m_prev_ts) < ((m_prev_len + 16 > 144) ? longint'(m_prev_len + 16) : 144));
         m_prev_valid = 1'b1;
-        m_prev_ts    = ts;
-        m_prev_len   = used.length;
+        m_prev_ts = ts;
+        m_prev_len = used.length;
       end else begin
         m_token_count[cause]++;
       end
