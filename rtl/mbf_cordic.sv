@@ -1,15 +1,16 @@
 // ============================================================================
-// mbf_cordic.sv : pipelined CORDIC rotation, one step per cycle
+// mbf_cordic.sv : pipelined CORDIC rotation
 // ============================================================================
 
 module mbf_cordic
   import mbf_pkg::*;
 #(
-    parameter int VALUE_W = 24,
-    parameter int PHASE_W = 29,
-    parameter int STEPS   = 14,
-    parameter int SHIFT   = 5,
-    parameter int OUT_W   = PRODUCT_W
+    parameter int VALUE_W     = 24,
+    parameter int PHASE_W     = 29,
+    parameter int STEPS       = 14,
+    parameter int STAGE_STEPS = 1,
+    parameter int SHIFT       = 5,
+    parameter int OUT_W       = PRODUCT_W
 ) (
     input  logic                      i_clk,
     input  logic signed [VALUE_W-1:0] i_value,
@@ -46,14 +47,17 @@ module mbf_cordic
     return (PHASE_W - step < Z_W) ? PHASE_W - step : Z_W;
   endfunction
 
-  logic signed [XY_W-1:0] x_r        [1:STEPS];
-  logic signed [XY_W-1:0] y_r        [1:STEPS];
+  // Rounding counts as one more step. A register follows every STAGE_STEPS
+  // steps and the last one.
+  function automatic bit registered(int step);
+    return ((step + 1) % STAGE_STEPS == 0) || (step == STEPS);
+  endfunction
 
   // --------------------------------------------------------------------------
   // Quadrant rotation and step 0
   // --------------------------------------------------------------------------
   // One of x0 and y0 is zero, so step 0 only picks the sign of w for the
-  // other component and shares the cycle with the quadrant.
+  // other component.
   logic        [     1:0] quadrant;
   logic                   turn_up;
   logic signed [ Z_W-1:0] z_start;
@@ -62,7 +66,8 @@ module mbf_cordic
   logic signed [XY_W-1:0] value_neg;
   logic signed [XY_W-1:0] value_turn;
   logic signed [XY_W-1:0] value_back;
-  logic signed [ Z_W-1:0] z_first_r;
+  logic signed [XY_W-1:0] x_step0;
+  logic signed [XY_W-1:0] y_step0;
 
   // Nearest quarter turn, leaving a residual within +/-45 degrees
   assign quadrant   = i_phase[PHASE_W-1-:2] + 2'(i_phase[PHASE_W-3]);
@@ -74,67 +79,97 @@ module mbf_cordic
   assign value_turn = turn_up ? value_ext : value_neg;
   assign value_back = turn_up ? value_neg : value_ext;
 
-  always_ff @(posedge i_clk) begin
-    z_first_r <= z_step0;
+  always_comb begin
     case (quadrant)
       2'd0: begin
-        x_r[1] <= value_ext;
-        y_r[1] <= value_turn;
+        x_step0 = value_ext;
+        y_step0 = value_turn;
       end
       2'd1: begin
-        x_r[1] <= value_back;
-        y_r[1] <= value_ext;
+        x_step0 = value_back;
+        y_step0 = value_ext;
       end
       2'd2: begin
-        x_r[1] <= value_neg;
-        y_r[1] <= value_back;
+        x_step0 = value_neg;
+        y_step0 = value_back;
       end
       default: begin
-        x_r[1] <= value_turn;
-        y_r[1] <= value_neg;
+        x_step0 = value_turn;
+        y_step0 = value_neg;
       end
     endcase
   end
 
   // --------------------------------------------------------------------------
-  // Micro-rotations 1 to STEPS-1
+  // Micro-rotations
   // --------------------------------------------------------------------------
-  for (genvar i = 1; i < STEPS; i++) begin : g_step
-    localparam int ZIN_W = angle_width(i);
+  for (genvar i = 0; i < STEPS; i++) begin : g_step
     localparam int ZOUT_W = angle_width(i + 1);
 
-    logic signed [ZIN_W-1:0] z_in;
-    logic                    up;
+    logic signed [XY_W-1:0] x_nxt;
+    logic signed [XY_W-1:0] y_nxt;
+    logic signed [XY_W-1:0] x_out;
+    logic signed [XY_W-1:0] y_out;
 
-    if (i == 1) begin : g_first
-      assign z_in = z_first_r;
-    end else begin : g_next
-      assign z_in = g_step[i-1].g_angle.z_r;
+    if (i == 0) begin : g_quadrant
+      assign x_nxt = x_step0;
+      assign y_nxt = y_step0;
+    end else begin : g_rotate
+      localparam int ZIN_W = angle_width(i);
+
+      logic signed [XY_W-1:0] x_in;
+      logic signed [XY_W-1:0] y_in;
+      logic signed [ZIN_W-1:0] z_in;
+      logic up;
+
+      assign x_in = g_step[i-1].x_out;
+      assign y_in = g_step[i-1].y_out;
+      assign z_in = g_step[i-1].g_angle.z_out;
+      assign up   = !z_in[ZIN_W-1];
+
+      always_comb begin
+        if (up) begin
+          x_nxt = x_in - (y_in >>> i);
+          y_nxt = y_in + (x_in >>> i);
+        end else begin
+          x_nxt = x_in + (y_in >>> i);
+          y_nxt = y_in - (x_in >>> i);
+        end
+      end
     end
 
-    assign up = !z_in[ZIN_W-1];
-
-    always_ff @(posedge i_clk) begin
-      if (up) begin
-        x_r[i+1] <= x_r[i] - (y_r[i] >>> i);
-        y_r[i+1] <= y_r[i] + (x_r[i] >>> i);
-      end else begin
-        x_r[i+1] <= x_r[i] + (y_r[i] >>> i);
-        y_r[i+1] <= y_r[i] - (x_r[i] >>> i);
+    if (registered(i)) begin : g_register
+      always_ff @(posedge i_clk) begin
+        x_out <= x_nxt;
+        y_out <= y_nxt;
       end
+    end else begin : g_pass
+      assign x_out = x_nxt;
+      assign y_out = y_nxt;
     end
 
     // The last residual angle is not needed
     if (i < STEPS - 1) begin : g_angle
-      localparam logic signed [ZOUT_W-1:0] ANGLE = ATAN[i][ZOUT_W-1:0];
+      logic signed [ZOUT_W-1:0] z_nxt;
+      logic signed [ZOUT_W-1:0] z_out;
 
-      logic signed [ZOUT_W-1:0] z_low;
-      logic signed [ZOUT_W-1:0] z_r;
+      if (i == 0) begin : g_first
+        assign z_nxt = z_step0;
+      end else begin : g_next
+        localparam logic signed [ZOUT_W-1:0] ANGLE = ATAN[i][ZOUT_W-1:0];
 
-      assign z_low = z_in[ZOUT_W-1:0];
+        logic signed [ZOUT_W-1:0] z_low;
 
-      always_ff @(posedge i_clk) begin
-        z_r <= up ? z_low - ANGLE : z_low + ANGLE;
+        assign z_low = g_step[i].g_rotate.z_in[ZOUT_W-1:0];
+        assign z_nxt = g_step[i].g_rotate.up ? z_low - ANGLE : z_low + ANGLE;
+      end
+
+      if (registered(i)) begin : g_register
+        always_ff @(posedge i_clk) begin
+          z_out <= z_nxt;
+        end
+      end else begin : g_pass
+        assign z_out = z_nxt;
       end
     end
   end
@@ -147,8 +182,8 @@ module mbf_cordic
   logic signed [XY_W:0] x_biased;
   logic signed [XY_W:0] y_biased;
 
-  assign x_biased = (XY_W + 1)'(x_r[STEPS]) + HALF;
-  assign y_biased = (XY_W + 1)'(y_r[STEPS]) + HALF;
+  assign x_biased = (XY_W + 1)'(g_step[STEPS-1].x_out) + HALF;
+  assign y_biased = (XY_W + 1)'(g_step[STEPS-1].y_out) + HALF;
 
   always_ff @(posedge i_clk) begin
     o_i <= OUT_W'(x_biased >>> SHIFT);
@@ -162,6 +197,8 @@ module mbf_cordic
   initial begin
     assert (PHASE_W == 29 && STEPS >= 2 && STEPS <= 14)
     else $error("mbf_cordic: angle table is for PHASE_W = 29 and 2 to 14 steps");
+    assert (STAGE_STEPS >= 1)
+    else $error("mbf_cordic: %0d steps per stage", STAGE_STEPS);
   end
 `endif
 

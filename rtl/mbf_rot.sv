@@ -31,8 +31,8 @@ module mbf_rot
     output product_t     [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] o_prod_q
 );
 
-  // Multiply, quadrant with step 0, thirteen steps and rounding
-  localparam int LATENCY = 16;
+  // Weighted sample, then the CORDIC stages of the lanes
+  localparam int LATENCY = ROT_LATENCY;
   localparam int PROFILE_W = $clog2(NCO_PROFILES);
 
   // --------------------------------------------------------------------------
@@ -171,10 +171,9 @@ module mbf_rot
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // The tap path of the top level is matched to the package figure
   initial begin
-    assert (LATENCY == ROT_LATENCY)
-    else $error("mbf_rot: latency %0d differs from ROT_LATENCY %0d", LATENCY, ROT_LATENCY);
+    assert (LATENCY >= 2)
+    else $error("mbf_rot: latency %0d is below the two registers of a lane", LATENCY);
   end
 
   logic f1_valid_r;

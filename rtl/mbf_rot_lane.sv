@@ -47,14 +47,15 @@ module mbf_rot_lane
   assign value = VALUE_W'(scaled_r >>> VALUE_SHIFT);
 
   // --------------------------------------------------------------------------
-  // C2 to C16: rotation
+  // C2 on: rotation
   // --------------------------------------------------------------------------
   mbf_cordic #(
-      .VALUE_W(VALUE_W),
-      .PHASE_W(PHASE_W),
-      .STEPS  (14),
-      .SHIFT  (5),
-      .OUT_W  (PRODUCT_W)
+      .VALUE_W    (VALUE_W),
+      .PHASE_W    (PHASE_W),
+      .STEPS      (CORDIC_STEPS),
+      .STAGE_STEPS(CORDIC_STAGE_STEPS),
+      .SHIFT      (5),
+      .OUT_W      (PRODUCT_W)
   ) u_cordic (
       .i_clk  (i_clk),
       .i_value(value),

@@ -5,7 +5,7 @@
 module tb_mbf_rot;
   import mbf_pkg::*;
 
-  localparam int LATENCY = 16;
+  localparam int LATENCY = ROT_LATENCY;
   localparam real PI = 3.14159265358979323846;
   localparam real CORDIC_GAIN = 1.6467602581210656;
   localparam real SAMPLE_RATE = 64.0e6;
