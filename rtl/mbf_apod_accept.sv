@@ -46,14 +46,17 @@ module mbf_apod_accept
   localparam int A_W = A_FULL_W - PRODUCT_SHIFT;
   localparam int DIV_W = A_W - 1;
   localparam int REM_W = DIV_W + 1;
+  localparam int TRIAL_W = DIV_W + 3;
   localparam int FEED_W = 3;
-  localparam int STEPS = ZONE_W;
-  localparam int PER_STAGE = 2;
-  localparam int STAGES = (STEPS - 1) / PER_STAGE;
+  localparam int DIGITS = (ZONE_W - 1) / 2;
+  localparam int STAGE_DIGITS = 1;
+  localparam int STAGES = DIGITS / STAGE_DIGITS;
   localparam logic [ZONE_W-1:0] ZONE_LAST = '1;
 
+  typedef logic signed [TRIAL_W-1:0] trial_t;
+
   typedef struct packed {
-    logic [REM_W-1:0]  remainder;
+    logic [DIV_W-1:0]  remainder;
     logic [DIV_W-1:0]  divisor;
     logic [ZONE_W-1:0] quotient;
     logic [FEED_W-1:0] feed;
@@ -154,7 +157,7 @@ module mbf_apod_accept
         slope_abs  = slope_r[b][e][A_W-1] ? A_W'(-slope_r[b][e]) : A_W'(slope_r[b][e]);
         offset_abs = offset_r[b][e][C_W-1] ? C_W'(-offset_r[b][e]) : C_W'(offset_r[b][e]);
         division_r[3][b][e].divisor <= DIV_W'(slope_abs);
-        division_r[3][b][e].remainder <= REM_W'(offset_abs >> FEED_W);
+        division_r[3][b][e].remainder <= DIV_W'(offset_abs >> FEED_W);
         division_r[3][b][e].feed <= offset_abs[FEED_W-1:0];
         division_r[3][b][e].quotient <= '0;
         division_r[3][b][e].a_pos <= !slope_r[b][e][A_W-1] && |slope_r[b][e];
@@ -164,14 +167,14 @@ module mbf_apod_accept
       end
     end
 
-    // A4 to A9: two quotient bits per cycle
+    // A4 on: two quotient bits per digit
     for (int s = 4; s <= STAGES + 3; s++) begin
       for (int b = 0; b < NUM_BEAMS; b++) begin
         for (int e = 0; e < EDGES; e++) begin
           division_t value;
           value = division_r[s-1][b][e];
-          for (int k = 0; k < PER_STAGE; k++) begin
-            value = divide_step(value);
+          for (int k = 0; k < STAGE_DIGITS; k++) begin
+            value = divide_digit(value);
           end
           division_r[s][b][e] <= value;
         end
@@ -180,21 +183,37 @@ module mbf_apod_accept
   end
 
   // --------------------------------------------------------------------------
-  // Restoring division step
+  // Restoring division, two steps at once
   // --------------------------------------------------------------------------
-  function automatic division_t divide_step(division_t value);
-    division_t             next;
-    logic      [REM_W-1:0] shifted;
-    next      = value;
-    shifted   = {value.remainder[REM_W-2:0], value.feed[FEED_W-1]};
-    next.feed = value.feed << 1;
-    if (shifted >= REM_W'(value.divisor)) begin
-      next.remainder = shifted - REM_W'(value.divisor);
-      next.quotient  = {value.quotient[ZONE_W-2:0], 1'b1};
+  // 4r is compared with d, 2d and 3d side by side, which gives the bits and
+  // remainder of two single steps in the depth of one subtraction.
+  function automatic division_t divide_digit(division_t value);
+    division_t       next;
+    trial_t          four;
+    trial_t          minus_one;
+    trial_t          minus_two;
+    trial_t          minus_three;
+    logic      [1:0] digit;
+    next        = value;
+    four        = trial_t'({value.remainder, value.feed[FEED_W-1-:2]});
+    minus_one   = four - trial_t'(value.divisor);
+    minus_two   = four - trial_t'({value.divisor, 1'b0});
+    minus_three = four - trial_t'(value.divisor) - trial_t'({value.divisor, 1'b0});
+    next.feed   = value.feed << 2;
+    if (!minus_three[TRIAL_W-1]) begin
+      next.remainder = minus_three[DIV_W-1:0];
+      digit          = 2'b11;
+    end else if (!minus_two[TRIAL_W-1]) begin
+      next.remainder = minus_two[DIV_W-1:0];
+      digit          = 2'b10;
+    end else if (!minus_one[TRIAL_W-1]) begin
+      next.remainder = minus_one[DIV_W-1:0];
+      digit          = 2'b01;
     end else begin
-      next.remainder = shifted;
-      next.quotient  = {value.quotient[ZONE_W-2:0], 1'b0};
+      next.remainder = four[DIV_W-1:0];
+      digit          = 2'b00;
     end
+    next.quotient = {value.quotient[ZONE_W-3:0], digit};
     return next;
   endfunction
 
@@ -260,11 +279,12 @@ module mbf_apod_accept
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   initial begin
-    assert ((STEPS - 1) % PER_STAGE == 0)
-    else $error("mbf_apod_accept: %0d steps do not split into stages of %0d", STEPS - 1, PER_STAGE);
+    assert (ZONE_W % 2 == 1 && DIGITS % STAGE_DIGITS == 0)
+    else
+      $error("mbf_apod_accept: %0d digits do not split into stages of %0d", DIGITS, STAGE_DIGITS);
   end
 
-  // Twelve steps have shifted out the feed bits and left the top digit free
+  // Six digits have shifted out the feed bits and left the top bit free
   for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_check
     for (genvar e = 0; e < EDGES; e++) begin : g_edge
       a_division_drained :
