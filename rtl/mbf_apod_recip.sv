@@ -45,6 +45,10 @@ module mbf_apod_recip
   // --------------------------------------------------------------------------
   // Seeds: restoring division, two quotient bits per cycle
   // --------------------------------------------------------------------------
+  localparam int TRIAL_W = REM_W + 3;
+
+  typedef logic signed [TRIAL_W-1:0] trial_t;
+
   typedef enum logic [1:0] {
     SEED_IDLE,
     SEED_DEPTH,
@@ -64,7 +68,6 @@ module mbf_apod_recip
   logic         [     DEPTH_W-1:0]              divisor;
   logic         [     DEPTH_W-1:0]              zone_depth_step;
 
-  logic         [       REM_W-1:0]              remainder_a;
   logic         [       REM_W-1:0]              remainder_b;
   logic                                         digit_a;
   logic                                         digit_b;
@@ -72,13 +75,30 @@ module mbf_apod_recip
   assign divisor         = depth_floor(seed_depth_r);
   assign zone_depth_step = DEPTH_W'(seed_step_r) << ZONE_SHIFT;
 
+  // 4r is compared with d, 2d and 3d side by side, which gives the bits and
+  // remainder of two single steps in the depth of one subtraction
   always_comb begin
-    remainder_a = remainder_r << 1;
-    digit_a     = remainder_a >= REM_W'(divisor);
-    if (digit_a) remainder_a = remainder_a - REM_W'(divisor);
-    remainder_b = remainder_a << 1;
-    digit_b     = remainder_b >= REM_W'(divisor);
-    if (digit_b) remainder_b = remainder_b - REM_W'(divisor);
+    trial_t four;
+    trial_t minus_one;
+    trial_t minus_two;
+    trial_t minus_three;
+    four        = trial_t'({remainder_r, 2'b00});
+    minus_one   = four - trial_t'(divisor);
+    minus_two   = four - trial_t'({divisor, 1'b0});
+    minus_three = four - trial_t'(divisor) - trial_t'({divisor, 1'b0});
+    if (!minus_three[TRIAL_W-1]) begin
+      remainder_b = minus_three[REM_W-1:0];
+      {digit_a, digit_b} = 2'b11;
+    end else if (!minus_two[TRIAL_W-1]) begin
+      remainder_b = minus_two[REM_W-1:0];
+      {digit_a, digit_b} = 2'b10;
+    end else if (!minus_one[TRIAL_W-1]) begin
+      remainder_b = minus_one[REM_W-1:0];
+      {digit_a, digit_b} = 2'b01;
+    end else begin
+      remainder_b = four[REM_W-1:0];
+      {digit_a, digit_b} = 2'b00;
+    end
   end
 
   always_ff @(posedge i_clk) begin
