@@ -88,7 +88,6 @@ module mbf_rot
   // --------------------------------------------------------------------------
   logic [NUM_BEAMS-1:0][ NCO_FREQ_W-1:0] omega_f1;
   logic [NUM_BEAMS-1:0][NCO_PHASE_W-1:0] theta_f1;
-  logic [NUM_BEAMS-1:0][NCO_PHASE_W-1:0] theta_c1_r;
   logic [NUM_BEAMS-1:0]                  nco_ready;
 
   for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_nco
@@ -106,10 +105,6 @@ module mbf_rot
         .o_omega          (omega_f1[b]),
         .o_theta          (theta_f1[b])
     );
-  end
-
-  always_ff @(posedge i_clk) begin
-    theta_c1_r <= theta_f1;
   end
 
   // --------------------------------------------------------------------------
@@ -137,7 +132,7 @@ module mbf_rot
           .i_sample(i_sample[c][b].value),
           .i_frac  (frac_f1_r[c][b]),
           .i_omega (omega_f1[b]),
-          .i_theta (theta_c1_r[b]),
+          .i_theta (theta_f1[b]),
           .o_prod_i(o_prod_i[c][b]),
           .o_prod_q(o_prod_q[c][b])
       );

@@ -11,7 +11,6 @@ module mbf_rot_lane
     input  sample_t                        i_sample,
     input  frac_t                          i_frac,
     input  logic         [ NCO_FREQ_W-1:0] i_omega,
-    // One cycle after F1
     input  logic         [NCO_PHASE_W-1:0] i_theta,
     output product_t                       o_prod_i,
     output product_t                       o_prod_q
@@ -27,23 +26,19 @@ module mbf_rot_lane
   localparam int VALUE_W = SCALED_W - VALUE_SHIFT;
 
   // --------------------------------------------------------------------------
-  // C1: weighted sample and phase offset
+  // C1: weighted sample and rotation angle, modulo one turn
   // --------------------------------------------------------------------------
+  // The angle is registered in every lane, so that the NCO phase, which goes
+  // to 64 lanes, does not lead into the first CORDIC stage.
   logic signed [SCALED_W-1:0] scaled_r;
-  logic        [ PHASE_W-1:0] offset_r;
+  logic        [ PHASE_W-1:0] phase_r;
+  logic signed [ VALUE_W-1:0] value;
 
   always_ff @(posedge i_clk) begin
     scaled_r <= $signed({1'b0, i_weight}) * i_sample;
-    offset_r <= PHASE_W'($signed({1'b0, i_omega}) * i_frac);
+    phase_r  <= PHASE_W'($signed({1'b0, i_omega}) * i_frac) - {i_theta, FRAC_BITS'(0)};
   end
 
-  // --------------------------------------------------------------------------
-  // Rotation angle, modulo one turn, into the quadrant stage
-  // --------------------------------------------------------------------------
-  logic        [PHASE_W-1:0] phase;
-  logic signed [VALUE_W-1:0] value;
-
-  assign phase = offset_r - {i_theta, FRAC_BITS'(0)};
   assign value = VALUE_W'(scaled_r >>> VALUE_SHIFT);
 
   // --------------------------------------------------------------------------
@@ -59,7 +54,7 @@ module mbf_rot_lane
   ) u_cordic (
       .i_clk  (i_clk),
       .i_value(value),
-      .i_phase(phase),
+      .i_phase(phase_r),
       .o_i    (o_prod_i),
       .o_q    (o_prod_q)
   );
