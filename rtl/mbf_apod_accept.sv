@@ -27,7 +27,7 @@ module mbf_apod_accept
     input  normal_t                               i_normal_cos,
     input  logic    [NUM_BEAMS-1:0][  DIFF_W-1:0] i_diff_x,
     input  logic    [NUM_BEAMS-1:0][  DIFF_W-1:0] i_diff_z,
-    // A9: accepted zones, {first, last} per beam
+    // A10: accepted zones, {first, last} per beam
     output logic                                  o_valid,
     output logic    [CHANNEL_W-1:0]               o_channel,
     output logic    [NUM_BEAMS-1:0][2*ZONE_W-1:0] o_bounds
@@ -40,8 +40,10 @@ module mbf_apod_accept
   localparam int ROTATED_W = NORMAL_W + FACTOR_W + 1;
   localparam int EDGE_W = ROTATED_W - ROTATE_SHIFT;
   localparam int V_W = DIFF_W + 1;
-  localparam int C_FULL_W = EDGE_W + V_W + 1;
-  localparam int A_FULL_W = EDGE_W + STEP_W + 1;
+  localparam int C_TERM_W = EDGE_W + V_W;
+  localparam int A_TERM_W = EDGE_W + STEP_W;
+  localparam int C_FULL_W = C_TERM_W + 1;
+  localparam int A_FULL_W = A_TERM_W + 1;
   localparam int C_W = C_FULL_W - PRODUCT_SHIFT;
   localparam int A_W = A_FULL_W - PRODUCT_SHIFT;
   localparam int DIV_W = A_W - 1;
@@ -51,6 +53,8 @@ module mbf_apod_accept
   localparam int DIGITS = (ZONE_W - 1) / 2;
   localparam int STAGE_DIGITS = 1;
   localparam int STAGES = DIGITS / STAGE_DIGITS;
+  localparam int FIRST_STAGE = 4;
+  localparam int LAST_STAGE = FIRST_STAGE + STAGES;
   localparam logic [ZONE_W-1:0] ZONE_LAST = '1;
 
   typedef logic signed [TRIAL_W-1:0] trial_t;
@@ -74,8 +78,8 @@ module mbf_apod_accept
   // Edge 0 is the normal turned by +acos(c), edge 1 the negated normal turned
   // by -acos(c), so that F - E inside the cone has cross(edge, F - E) >= 0
   // on both.
-  logic        [          2:1]                valid_r;
-  logic        [          2:1][CHANNEL_W-1:0] channel_r;
+  logic        [          3:1]                valid_r;
+  logic        [          3:1][CHANNEL_W-1:0] channel_r;
   logic signed [   EDGE_W-1:0]                edge_x_r  [    EDGES];
   logic signed [   EDGE_W-1:0]                edge_z_r  [    EDGES];
   logic signed [      V_W-1:0]                focus_x_r [NUM_BEAMS];
@@ -98,12 +102,12 @@ module mbf_apod_accept
     if (!i_rst_n) begin
       valid_r <= '0;
     end else begin
-      valid_r <= {valid_r[1], i_valid};
+      valid_r <= {valid_r[2:1], i_valid};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    channel_r   <= {channel_r[1], i_channel};
+    channel_r   <= {channel_r[2:1], i_channel};
     edge_x_r[0] <= EDGE_W'((sin_c + cos_s) >>> ROTATE_SHIFT);
     edge_z_r[0] <= EDGE_W'((cos_c - sin_s) >>> ROTATE_SHIFT);
     edge_x_r[1] <= EDGE_W'((cos_s - sin_c) >>> ROTATE_SHIFT);
@@ -115,18 +119,26 @@ module mbf_apod_accept
   end
 
   // --------------------------------------------------------------------------
-  // A2: cross products, z A + C 2^10 >= 0 accepts zone z on an edge
+  // A2 and A3: cross products, z A + C 2^10 >= 0 accepts zone z on an edge
   // --------------------------------------------------------------------------
-  logic signed [A_W-1:0] slope_r [NUM_BEAMS][EDGES];
-  logic signed [C_W-1:0] offset_r[NUM_BEAMS][EDGES];
+  logic signed [A_TERM_W-1:0] slope_x_r [NUM_BEAMS][EDGES];
+  logic signed [A_TERM_W-1:0] slope_z_r [NUM_BEAMS][EDGES];
+  logic signed [C_TERM_W-1:0] offset_x_r[NUM_BEAMS][EDGES];
+  logic signed [C_TERM_W-1:0] offset_z_r[NUM_BEAMS][EDGES];
+  logic signed [     A_W-1:0] slope_r   [NUM_BEAMS][EDGES];
+  logic signed [     C_W-1:0] offset_r  [NUM_BEAMS][EDGES];
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < NUM_BEAMS; b++) begin
       for (int e = 0; e < EDGES; e++) begin
         logic signed [A_FULL_W-1:0] slope_full;
         logic signed [C_FULL_W-1:0] offset_full;
-        slope_full  = edge_x_r[e] * $signed(i_step_z[b]) - edge_z_r[e] * $signed(i_step_x[b]);
-        offset_full = edge_x_r[e] * focus_z_r[b] - edge_z_r[e] * focus_x_r[b];
+        slope_x_r[b][e]  <= edge_x_r[e] * $signed(i_step_z[b]);
+        slope_z_r[b][e]  <= edge_z_r[e] * $signed(i_step_x[b]);
+        offset_x_r[b][e] <= edge_x_r[e] * focus_z_r[b];
+        offset_z_r[b][e] <= edge_z_r[e] * focus_x_r[b];
+        slope_full  = A_FULL_W'(slope_x_r[b][e]) - A_FULL_W'(slope_z_r[b][e]);
+        offset_full = C_FULL_W'(offset_x_r[b][e]) - C_FULL_W'(offset_z_r[b][e]);
         slope_r[b][e]  <= A_W'(slope_full >>> PRODUCT_SHIFT);
         offset_r[b][e] <= C_W'(offset_full >>> PRODUCT_SHIFT);
       end
@@ -134,41 +146,41 @@ module mbf_apod_accept
   end
 
   // --------------------------------------------------------------------------
-  // A3: operands of |C| 2^10 / |A|
+  // A4: operands of |C| 2^10 / |A|
   // --------------------------------------------------------------------------
-  logic          [STAGES+3:3]                stage_valid_r;
-  logic          [STAGES+3:3][CHANNEL_W-1:0] stage_channel_r;
-  division_set_t                             division_r      [3:STAGES+3];
+  logic          [LAST_STAGE:FIRST_STAGE]                stage_valid_r;
+  logic          [LAST_STAGE:FIRST_STAGE][CHANNEL_W-1:0] stage_channel_r;
+  division_set_t                                         division_r      [FIRST_STAGE:LAST_STAGE];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage_valid_r <= '0;
     end else begin
-      stage_valid_r <= {stage_valid_r[STAGES+2:3], valid_r[2]};
+      stage_valid_r <= {stage_valid_r[LAST_STAGE-1:FIRST_STAGE], valid_r[3]};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    stage_channel_r <= {stage_channel_r[STAGES+2:3], channel_r[2]};
+    stage_channel_r <= {stage_channel_r[LAST_STAGE-1:FIRST_STAGE], channel_r[3]};
     for (int b = 0; b < NUM_BEAMS; b++) begin
       for (int e = 0; e < EDGES; e++) begin
         logic [A_W-1:0] slope_abs;
         logic [C_W-1:0] offset_abs;
         slope_abs  = slope_r[b][e][A_W-1] ? A_W'(-slope_r[b][e]) : A_W'(slope_r[b][e]);
         offset_abs = offset_r[b][e][C_W-1] ? C_W'(-offset_r[b][e]) : C_W'(offset_r[b][e]);
-        division_r[3][b][e].divisor <= DIV_W'(slope_abs);
-        division_r[3][b][e].remainder <= DIV_W'(offset_abs >> FEED_W);
-        division_r[3][b][e].feed <= offset_abs[FEED_W-1:0];
-        division_r[3][b][e].quotient <= '0;
-        division_r[3][b][e].a_pos <= !slope_r[b][e][A_W-1] && |slope_r[b][e];
-        division_r[3][b][e].a_neg <= slope_r[b][e][A_W-1];
-        division_r[3][b][e].c_neg <= offset_r[b][e][C_W-1];
-        division_r[3][b][e].saturated <= (C_W + 4)'(offset_abs) >= ((C_W + 4)'(slope_abs) << FEED_W);
+        division_r[FIRST_STAGE][b][e].divisor <= DIV_W'(slope_abs);
+        division_r[FIRST_STAGE][b][e].remainder <= DIV_W'(offset_abs >> FEED_W);
+        division_r[FIRST_STAGE][b][e].feed <= offset_abs[FEED_W-1:0];
+        division_r[FIRST_STAGE][b][e].quotient <= '0;
+        division_r[FIRST_STAGE][b][e].a_pos <= !slope_r[b][e][A_W-1] && |slope_r[b][e];
+        division_r[FIRST_STAGE][b][e].a_neg <= slope_r[b][e][A_W-1];
+        division_r[FIRST_STAGE][b][e].c_neg <= offset_r[b][e][C_W-1];
+        division_r[FIRST_STAGE][b][e].saturated <= (C_W + 4)'(offset_abs) >= ((C_W + 4)'(slope_abs) << FEED_W);
       end
     end
 
-    // A4 on: two quotient bits per digit
-    for (int s = 4; s <= STAGES + 3; s++) begin
+    // A5 on: two quotient bits per digit
+    for (int s = FIRST_STAGE + 1; s <= LAST_STAGE; s++) begin
       for (int b = 0; b < NUM_BEAMS; b++) begin
         for (int e = 0; e < EDGES; e++) begin
           division_t value;
@@ -235,7 +247,7 @@ module mbf_apod_accept
         logic      [ZONE_W-1:0] edge_first;
         logic      [ZONE_W-1:0] edge_last;
         logic                   never;
-        value      = division_r[STAGES+3][b][e];
+        value      = division_r[LAST_STAGE][b][e];
         shifted    = {value.remainder[REM_W-2:0], value.feed[FEED_W-1]};
         digit      = shifted >= REM_W'(value.divisor);
         quotient   = {value.quotient[ZONE_W-2:0], digit};
@@ -271,8 +283,8 @@ module mbf_apod_accept
     end
   end
 
-  assign o_valid   = stage_valid_r[STAGES+3];
-  assign o_channel = stage_channel_r[STAGES+3];
+  assign o_valid   = stage_valid_r[LAST_STAGE];
+  assign o_channel = stage_channel_r[LAST_STAGE];
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -289,13 +301,13 @@ module mbf_apod_accept
     for (genvar e = 0; e < EDGES; e++) begin : g_edge
       a_division_drained :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          stage_valid_r[STAGES+3] |-> division_r[STAGES+3][b][e].feed[FEED_W-2:0] == '0
-          && !division_r[STAGES+3][b][e].quotient[ZONE_W-1]);
+          stage_valid_r[LAST_STAGE] |-> division_r[LAST_STAGE][b][e].feed[FEED_W-2:0] == '0
+          && !division_r[LAST_STAGE][b][e].quotient[ZONE_W-1]);
 
       a_remainder_below_divisor :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          stage_valid_r[STAGES+3] && !division_r[STAGES+3][b][e].saturated |->
-          division_r[STAGES+3][b][e].remainder < REM_W'(division_r[STAGES+3][b][e].divisor));
+          stage_valid_r[LAST_STAGE] && !division_r[LAST_STAGE][b][e].saturated |->
+          division_r[LAST_STAGE][b][e].remainder < division_r[LAST_STAGE][b][e].divisor);
     end
   end
 `endif
