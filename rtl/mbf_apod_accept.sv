@@ -166,8 +166,8 @@ module mbf_apod_accept
       for (int e = 0; e < EDGES; e++) begin
         logic [A_W-1:0] slope_abs;
         logic [C_W-1:0] offset_abs;
-        slope_abs  = slope_r[b][e][A_W-1] ? A_W'(-slope_r[b][e]) : A_W'(slope_r[b][e]);
-        offset_abs = offset_r[b][e][C_W-1] ? C_W'(-offset_r[b][e]) : C_W'(offset_r[b][e]);
+        slope_abs  = slope_r[b][e][A_W-1] ? -slope_r[b][e] : slope_r[b][e];
+        offset_abs = offset_r[b][e][C_W-1] ? -offset_r[b][e] : offset_r[b][e];
         division_r[FIRST_STAGE][b][e].divisor <= DIV_W'(slope_abs);
         division_r[FIRST_STAGE][b][e].remainder <= DIV_W'(offset_abs >> FEED_W);
         division_r[FIRST_STAGE][b][e].feed <= offset_abs[FEED_W-1:0];

@@ -164,11 +164,11 @@ module mbf_cordic
         assign z_nxt = g_step[i].g_rotate.up ? z_low - ANGLE : z_low + ANGLE;
       end
 
-      if (registered(i)) begin : g_register
+      if (registered(i)) begin : g_angle_register
         always_ff @(posedge i_clk) begin
           z_out <= z_nxt;
         end
-      end else begin : g_pass
+      end else begin : g_angle_pass
         assign z_out = z_nxt;
       end
     end
