@@ -996,14 +996,16 @@ module mbf_scoreboard
 
   // A bus error on the line turns a complete line into an AXI drop, unless an
   // upstream cause comes first. Under heavy backpressure a full FIFO may drop
-  // any line that would be complete.
+  // any line that would be complete. Both are written as COMPOUND for the
+  // line of a compounding group.
   function automatic bit outcome_allowed(line_record_t record, model_line_t want);
-    bit axi = record.open_error || record.data_error;
+    bit          axi = record.open_error || record.data_error;
+    drop_cause_e axi_cause = want.grouped ? DROP_COMPOUND : DROP_AXI;
+    drop_cause_e full_cause = want.grouped ? DROP_COMPOUND : DROP_OVERFLOW;
     if (record.desc.state == DESC_COMPLETE) return want.state == DESC_COMPLETE && !axi;
     if (record.desc.state != DESC_DROPPED) return 1'b0;
-    if (axi && record.desc.cause == DROP_AXI) return 1'b1;
-    if (bus_stress && want.state == DESC_COMPLETE && record.desc.cause == DROP_OVERFLOW)
-      return 1'b1;
+    if (axi && record.desc.cause == axi_cause) return 1'b1;
+    if (bus_stress && want.state == DESC_COMPLETE && record.desc.cause == full_cause) return 1'b1;
     return want.state == DESC_DROPPED && record.desc.cause == want.cause;
   endfunction
 
