@@ -5,7 +5,13 @@
 # Simulator: compiles and runs in one call, exits 1 on $error or a failed
 # assertion
 SIM_CMD      ?= poppy sim
-SIM_RANDOM    = --two-state=random:$(SEED) --two-state-module mbf_top
+
+# Random start state of the design under test, drawn from the seed:
+# $(call SIM_RANDOM,SEED,MODULES). Every module needs its own option, because
+# a module that the simulator does not find is passed over without a message.
+SIM_RANDOM_SEED   = --two-state=random:$(1)
+SIM_RANDOM_MODULE = --two-state-module $(1)
+SIM_RANDOM        = $(call SIM_RANDOM_SEED,$(1)) $(foreach m,$(2),$(call SIM_RANDOM_MODULE,$(m)))
 
 # Elaboration only, so a mutant that does not build is not counted as killed
 SIM_ELAB_CMD ?= poppy elab
