@@ -10,6 +10,10 @@ SEED        ?= 1
 JOBS        ?= $(shell nproc)
 PYTHON      ?= python3
 
+# Simulator settings of the test runner, random start state included
+RUN_TESTS    = SIM_CMD="$(SIM_CMD)" SIM_RANDOM_SEED="$(call SIM_RANDOM_SEED,{seed})" \
+               SIM_RANDOM_MODULE="$(call SIM_RANDOM_MODULE,{module})" $(PYTHON) dv/run_tests.py
+
 TOP          = mbf_top
 RTL_FULL     = rtl/mbf.f
 RTL_MIN      = rtl/mbf_min.f
@@ -43,7 +47,7 @@ lint-%:
 test: test-python
 	$(MAKE) -j$(JOBS) scenes
 	rm -rf $(BUILD)/test/cov
-	SIM_CMD="$(SIM_CMD)" $(PYTHON) dv/run_tests.py --build $(BUILD)/test \
+	$(RUN_TESTS) --build $(BUILD)/test \
 	  --seed $(SEED) --jobs $(JOBS) --timeout 1800 --coverage
 
 test-python:
@@ -77,7 +81,7 @@ elab-%:
 # Measurements
 # ----------------------------------------------------------------------------
 accuracy:
-	SIM_CMD="$(SIM_CMD)" $(PYTHON) dv/run_tests.py --build $(BUILD)/accuracy \
+	$(RUN_TESTS) --build $(BUILD)/accuracy \
 	  --seed $(SEED) --only '^delay_accuracy' --jobs $(JOBS)
 	@grep -h '^WORST' $(BUILD)/accuracy/*.log | sort -u
 
@@ -90,7 +94,7 @@ IMAGE_DIR    = $(abspath $(BUILD)/image)
 TOP_LIST     = dv/tb/top.f
 
 throughput latency:
-	SIM_CMD="$(SIM_CMD)" $(PYTHON) dv/run_tests.py --build $(BUILD)/$@ --seed $(SEED) \
+	$(RUN_TESTS) --build $(BUILD)/$@ --seed $(SEED) \
 	  --only '^top_$@' --jobs $(JOBS); status=$$?; \
 	  grep -h '^MEASURE' $(BUILD)/$@/*.sim.log; exit $$status
 
@@ -99,7 +103,8 @@ image: $(addprefix image-,$(IMAGE_SCENES))
 image-%:
 	@mkdir -p $(IMAGE_DIR)
 	cd dv/model && $(PYTHON) mbf_gen.py ../tests/cases/$*.json --out $(IMAGE_DIR)/$*
-	$(SIM_CMD) -f $(TOP_LIST) --top mbf_tb_top --seed $(SEED) +TEST=image_dump \
+	$(SIM_CMD) -f $(TOP_LIST) --top mbf_tb_top --seed $(SEED) $(call SIM_RANDOM,$(SEED),$(TOP)) \
+	  +TEST=image_dump \
 	  +SCENE=$(IMAGE_DIR)/$* > $(IMAGE_DIR)/$*/sim.log 2>&1; status=$$?; \
 	  grep -q '^PASS image_dump' $(IMAGE_DIR)/$*/sim.log && test $$status -eq 0 \
 	  || { tail -5 $(IMAGE_DIR)/$*/sim.log; exit 1; }

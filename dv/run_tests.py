@@ -19,6 +19,9 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TOP_TESTBENCH = "mbf_tb_top"
+TOP_DUT = "mbf_top"
+MODULE_RE = re.compile(r"^\s*module\s+(\w+)", re.M)
 PASS_RE = re.compile(r"^\s*PASS\b")
 FAIL_RE = re.compile(r"^\s*(FAIL|FATAL|ERROR)\b|\$fatal|Assertion failed|ProcAssertFail|%Error", re.M)
 
@@ -38,8 +41,12 @@ def parse_list(path):
             known = "known" in rest
             plusargs = [w for w in rest if w.startswith("+")]
             params = [w for w in rest if w.startswith("-G")]
+            duts = [m for w in rest if w.startswith("dut=") for m in w[4:].split(",") if m]
+            if not duts and top == TOP_TESTBENCH:
+                duts = [TOP_DUT]
             tests.append(dict(name=name, runs=runs.split(","), filelist=filelist,
-                              top=top, plusargs=plusargs, params=params, known=known))
+                              top=top, plusargs=plusargs, params=params, known=known,
+                              duts=duts))
     return tests
 
 
@@ -67,11 +74,53 @@ def run(cmd, log, timeout):
     return rc, out, time.time() - start
 
 
+def list_files(filelist):
+    """Source files of a file list, nested lists included, relative to the root."""
+    files = []
+    with open(os.path.join(ROOT, filelist)) as handle:
+        words = handle.read().split()
+    for number, word in enumerate(words):
+        if word in ("-f", "-F"):
+            files += list_files(words[number + 1])
+        elif word.endswith((".sv", ".v")) and (number == 0 or words[number - 1] not in ("-f", "-F")):
+            files.append(word)
+    return files
+
+
+def random_options(test, args):
+    """Options that start the design under test from random state, or an error text.
+
+    The simulator passes over a module it does not find, so every name is
+    checked against the modules that the file list declares.
+    """
+    if args.from_x:
+        return [], None
+    if not test["duts"]:
+        return None, f"FAIL no design under test (dut=) for {test['name']} in the test list\n"
+    declared = set()
+    for name in list_files(test["filelist"]):
+        with open(os.path.join(ROOT, name), errors="replace") as handle:
+            declared.update(MODULE_RE.findall(handle.read()))
+    missing = [m for m in test["duts"] if m not in declared]
+    if missing:
+        return None, f"FAIL design under test {' '.join(missing)} not in {test['filelist']}\n"
+    options = shlex.split(args.random_seed.format(seed=args.seed))
+    for module in test["duts"]:
+        options += shlex.split(args.random_module.format(module=module))
+    return options, None
+
+
 def run_sim(test, args, build):
     log = os.path.join(build, f"{test['name']}.sim.log")
     open(log, "w").close()
+    options, error = random_options(test, args)
+    if error:
+        with open(log, "a") as handle:
+            handle.write(error)
+        return False, 0.0, log
     cmd = shlex.split(args.sim) + ["-f", test["filelist"], "--top", test["top"],
-                                    "--seed", str(args.seed)] + test["params"] + test["plusargs"]
+                                    "--seed", str(args.seed)] + options + test["params"] + \
+        test["plusargs"]
     rc, out, secs = run(cmd, log, args.timeout)
     return judge(rc, out), secs, log
 
@@ -83,6 +132,7 @@ BUILD_STARTED = {}
 def build_key(test, args):
     """Tests that share a file list, top and parameters share one build."""
     words = [test["filelist"], test["top"]] + test["params"] + (["cov"] if args.coverage else [])
+    words += [] if args.from_x else ["random"]
     return hashlib.sha1(" ".join(words).encode()).hexdigest()[:12]
 
 
@@ -102,6 +152,8 @@ def build_verilator(test, args, build):
            "--output-split-cfuncs", "2000", "--top-module", test["top"],
            "-f", test["filelist"], "-Mdir", mdir, "-o", "sim",
            "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"] + test["params"]
+    if not args.from_x:
+        cmd += ["--x-initial", "unique", "--x-assign", "unique"]
     if args.coverage:
         cmd += ["--coverage-line", "--coverage-user"]
     BUILD_STARTED[key] = time.time()
@@ -122,7 +174,11 @@ def run_verilator(test, args, build):
         with open(log, "a") as handle:
             handle.write(f"FAIL Verilator build failed, see vl/{test['top']}_{key}.build.log\n")
         return False, 0.0, log
+    # Verilator draws one value for every word of an array, so the memory
+    # models fill their words themselves on +RANDOM_RAM.
     cmd = [os.path.join(mdir, "sim"), f"+verilator+seed+{args.seed}"] + test["plusargs"]
+    if not args.from_x:
+        cmd += ["+verilator+rand+reset+2", "+RANDOM_RAM"]
     if args.coverage:
         cmd.append(f"+verilator+coverage+file+{cov_file}")
     rc, out, secs = run(cmd, log, args.timeout)
@@ -150,9 +206,20 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="instrument the Verilator runs, each writing cov/<test>.dat; "
                              "without a simulator command only the Verilator runs are made")
+    parser.add_argument("--random-seed", default=os.environ.get("SIM_RANDOM_SEED", ""),
+                        help="simulator option that draws the start state from {seed}")
+    parser.add_argument("--random-module", default=os.environ.get("SIM_RANDOM_MODULE", ""),
+                        help="simulator option that names one {module} of the design under test")
+    parser.add_argument("--from-x", action="store_true",
+                        help="start from unknown values instead of random state")
     args = parser.parse_args()
     if not args.sim and not args.coverage:
         sys.exit("run_tests: no simulator command (SIM_CMD); see tools/README.rst")
+    if args.sim and not args.from_x and not (args.random_seed and args.random_module):
+        sys.exit("run_tests: no random start state (SIM_RANDOM_SEED and SIM_RANDOM_MODULE); "
+                 "see tools/README.rst, or give --from-x")
+    print(f"run_tests: seed {args.seed}, start state "
+          f"{'unknown (--from-x)' if args.from_x else 'random'}", flush=True)
     os.makedirs(os.path.join(args.build, "cov"), exist_ok=True)
 
     jobs = []

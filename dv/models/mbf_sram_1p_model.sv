@@ -19,9 +19,22 @@ module mbf_sram_1p_model #(
 
   logic [WIDTH-1:0] mem[DEPTH];
 
+  // Words drawn one by one on +RANDOM_RAM, because the random start of the
+  // lint and coverage simulator gives every word of an array one value.
+  initial begin : random_fill
+    logic [WIDTH-1:0] value;
+    if ($test$plusargs("RANDOM_RAM")) begin
+      for (int word = 0; word < DEPTH; word++) begin
+        value = '0;
+        for (int part = 0; part < WIDTH; part += 32) value = WIDTH'({value, $urandom});
+        mem[word] = value;
+      end
+    end
+  end
+
   // Write-through returns the written word on the read port, as the datasheet
   // operation table gives for A_WEN and A_REN both high.
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (men && wen) begin
       mem[addr] <= (mem[addr] & ~bm) | (din & bm);
     end

@@ -27,6 +27,19 @@ module mbf_sram_2p_model #(
 
   logic [WIDTH-1:0] mem[DEPTH];
 
+  // Words drawn one by one on +RANDOM_RAM, because the random start of the
+  // lint and coverage simulator gives every word of an array one value.
+  initial begin : random_fill
+    logic [WIDTH-1:0] value;
+    if ($test$plusargs("RANDOM_RAM")) begin
+      for (int word = 0; word < DEPTH; word++) begin
+        value = '0;
+        for (int part = 0; part < WIDTH; part += 32) value = WIDTH'({value, $urandom});
+        mem[word] = value;
+      end
+    end
+  end
+
   // The macro has no conflict handling, so a read of the address written in
   // the same cycle returns X here.
   always @(posedge a_clk) begin
