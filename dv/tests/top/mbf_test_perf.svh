@@ -13,6 +13,13 @@ localparam int PERF_SWITCH_CYCLES = 16;
 localparam int PERF_ZONE_SAMPLES = 16;
 localparam real PERF_BEAM_SPACING = 0.15e-3;
 
+// Longest line of the specification: 2 mm to 300 mm at 1,400 m/s, the lowest
+// sound speed, with a depth step of one half
+localparam real PERF_SLOW_SOUND_SPEED = 1400.0;
+localparam real PERF_MIN_DEPTH = 2.0e-3;
+localparam real PERF_MAX_DEPTH = 300.0e-3;
+localparam real PERF_SOURCE_DEPTH = 10.0e-3;
+
 // ----------------------------------------------------------------------------
 // Port monitors
 // ----------------------------------------------------------------------------
@@ -84,7 +91,12 @@ function automatic longint perf_last_offset(line_entry_t entry);
     case (entry.tx_model)
       TX_FOCUSED: transmit = depth;
       TX_PLANE:   transmit = focus_x * tx_x + focus_z * tx_z;
-      default:    $fatal(1, "perf_last_offset: transmit model %s", entry.tx_model.name());
+      TX_DIVERGING: begin
+        real source_x = perf_coord(entry.tx_source.x);
+        real source_z = perf_coord(entry.tx_source.z);
+        transmit = $sqrt((focus_x - source_x) ** 2 + (focus_z - source_z) ** 2);
+      end
+      default: $fatal(1, "perf_last_offset: transmit model %s", entry.tx_model.name());
     endcase
 
     for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -136,6 +148,24 @@ function automatic line_entry_t perf_plane_entry(tx_desc_t desc, real degrees);
   entry.tx_direction.cos_v = real_to_dir($cos(radians));
   entry.depth_step = DEPTH_STEP_W'($rtoi(step * real'(1 << 14) + 0.5));
   entry.start_sample = depth_index_t'($rtoi(real'(PERF_SHORT_START) / 2.0 / step + 0.5));
+  return entry;
+endfunction
+
+// Diverging-wave line over the whole depth range, from a virtual source on
+// the array axis behind the face. Time zero is the wave crossing the face
+// centre, and the depth step is one half because the wave runs along the
+// beams at depth.
+function automatic line_entry_t perf_diverging_entry(tx_desc_t desc, real degrees);
+  real unit = sample_distance_m(sound_speed);
+  int start = $rtoi(2.0 * PERF_MIN_DEPTH / unit + 0.5);
+  int last = $rtoi($floor(2.0 * PERF_MAX_DEPTH / unit));
+  line_entry_t entry = perf_steered(focused_entry(
+                                    desc, NUM_BEAMS, last - start + 1, 2, start, PERF_BEAM_SPACING
+                                    ), degrees);
+  entry.tx_model = TX_DIVERGING;
+  entry.tx_source.x = metres_to_coord(0.0);
+  entry.tx_source.z = metres_to_coord(-PERF_SOURCE_DEPTH);
+  entry.tx_offset = tx_offset_t'($rtoi(-PERF_SOURCE_DEPTH / unit * 256.0 - 0.5));
   return entry;
 endfunction
 
@@ -283,7 +313,9 @@ task automatic perf_run_latency(string kind, line_entry_t lines[$], int repeats)
   line_entry_t fired  [$];
   longint      sample;
   int          worst;
-  perf_ring(PERF_SHORT_LENGTH, 16);
+  int          slot_samples = PERF_SHORT_LENGTH;
+  foreach (lines[n]) if (entry_samples(lines[n]) > slot_samples) slot_samples = entry_samples(lines[n]);
+  perf_ring(slot_samples, 16);
   perf_bus();
   bring_up(lines, lines.size());
   perf_start();
@@ -333,6 +365,22 @@ task automatic test_latency_plane();
     lines.push_back(perf_plane_entry(tx_desc_t'(1 + a), angles[a]));
     perf_run_latency($sformatf("plane_%0d", $rtoi(angles[a])), lines, 3);
   end
+endtask
+
+// Diverging-wave lines of the longest length, straight down and steered by
+// 20 degrees, one test each so each prints its own figure
+task automatic test_latency_diverging();
+  real angles[2] = '{0.0, 20.0};
+  real saved_speed = sound_speed;
+  sound_speed = PERF_SLOW_SOUND_SPEED;
+  foreach (angles[a]) begin
+    line_entry_t lines[$];
+    lines.push_back(perf_diverging_entry(tx_desc_t'(1 + a), angles[a]));
+    $display("latency: diverging line of %0d samples from sample %0d, %0.0f degrees",
+             lines[0].length, lines[0].start_sample, angles[a]);
+    perf_run_latency($sformatf("diverging_%0d", $rtoi(angles[a])), lines, 2);
+  end
+  sound_speed = saved_speed;
 endtask
 
 // ----------------------------------------------------------------------------
@@ -446,6 +494,7 @@ task automatic run_perf_test(input string name, output bit found);
     "throughput":    test_throughput();
     "latency":       test_latency();
     "latency_plane": test_latency_plane();
+    "latency_diverging": test_latency_diverging();
     "image_dump":    test_image_dump();
     default:         found = 1'b0;
   endcase
