@@ -89,7 +89,8 @@ accuracy:
 # Throughput, latency and image quality
 # ----------------------------------------------------------------------------
 IMAGE_SCENES = linear_2m5_points linear_2m5_cyst linear_7m5_points linear_7m5_cyst \
-               linear_12m_points linear_12m_cyst
+               linear_12m_points linear_12m_cyst phased_2m5_points phased_2m5_45deg_points \
+               phased_2m5_cyst convex_2m5_points convex_2m5_cyst
 IMAGE_DIR    = $(abspath $(BUILD)/image)
 TOP_LIST     = dv/tb/top.f
 

@@ -222,6 +222,51 @@ def lateral_width(lines, target, window=1e-3):
     return width_6db(profile[order], offset[order])
 
 
+def line_direction(line):
+    direction = line.points[-1] - line.points[0]
+    return direction / np.hypot(*direction)
+
+
+def sector_apex(lines, parallel=1e-9):
+    """Common point of a sector's lines, or None when the lines are parallel.
+
+    The apex is the least-squares intersection of the lines: the shared origin
+    of a phased sector, the centre of curvature of a convex scan.
+    """
+    directions = np.array([line_direction(line) for line in lines])
+    angles = np.arctan2(directions[:, 0], directions[:, 1])
+    if np.ptp(angles) < parallel:
+        return None
+    normals = np.column_stack([directions[:, 1], -directions[:, 0]])
+    offsets = np.array([normal @ line.points[0] for normal, line in zip(normals, lines)])
+    apex, *_ = np.linalg.lstsq(normals, offsets, rcond=None)
+    return apex
+
+
+def lateral_width_arc(lines, target, window=1e-3):
+    """-6 dB lateral width (m) of a point across a sector, along the arc.
+
+    Each line is placed at its angle from the apex minus the target's angle,
+    and its peak is taken within window of the target's range from the apex.
+    The angular width times that range is the width along the arc.
+    """
+    apex = sector_apex(lines)
+    relative = np.asarray(target) - apex
+    reach = np.hypot(*relative)
+    bearing = np.arctan2(relative[0], relative[1])
+    angle = []
+    profile = []
+    for line in lines:
+        direction = line_direction(line)
+        angle.append(np.arctan2(direction[0], direction[1]) - bearing)
+        depth = reach - (line.points[0] - apex) @ direction + line.depth[0]
+        near = np.abs(line.depth - depth) < window
+        profile.append(np.max(np.abs(line.iq[near])) if np.any(near) else 0.0)
+    angle = np.array(angle)
+    order = np.argsort(angle)
+    return width_6db(np.array(profile)[order], angle[order]) * reach
+
+
 def cnr(values, inside, background):
     """Contrast-to-noise ratio |mu1 - mu2| / sqrt(var1 + var2) of two masks.
 

@@ -51,8 +51,17 @@ def covered(lines, target):
 
 
 def figures(scene, lines):
-    """Named figures: axial and lateral width of each covered point, CNR of each cyst."""
+    """Named figures: axial and lateral width of each covered point, CNR of each cyst.
+
+    Across parallel lines the lateral width is measured at right angles to
+    them (lateral). Across a sector, phased or convex, it is the angular width
+    seen from the apex times the target's range from it, the width along the
+    arc (lateral_arc). Both beamformers go through this one function.
+    """
     result = {}
+    sector = mbf_float_bf.sector_apex(lines) is not None
+    lateral_name = "lateral_arc" if sector else "lateral"
+    lateral = mbf_float_bf.lateral_width_arc if sector else mbf_float_bf.lateral_width
     for number, (x, z, _) in enumerate(scene.point_targets()):
         target = np.array([x, z])
         if not covered(lines, target):
@@ -61,7 +70,7 @@ def figures(scene, lines):
         for name, measure in (
                 ("axial", lambda: mbf_float_bf.axial_width(
                     nearest, near=mbf_float_bf.along_line(nearest, target))),
-                ("lateral", lambda: mbf_float_bf.lateral_width(lines, target))):
+                (lateral_name, lambda: lateral(lines, target))):
             try:
                 result[f"{name}_{number}"] = measure()
             except ValueError:

@@ -455,3 +455,30 @@ def test_overrange_scene():
             assert np.all(rails[echo.overrange])
             edge = [firing.aperture_start, firing.aperture_start + 63]
             assert not scene.alive[edge].any()
+
+
+# ----------------------------------------------------------------------------
+# Lateral width across a sector
+# ----------------------------------------------------------------------------
+
+@pytest.mark.parametrize("kind", ["phased", "convex"])
+def test_lateral_width_along_arc(kind):
+    probe = mbf_geom.Probe(kind, 64, 0.3e-3, radius=0.060 if kind == "convex" else 0.0)
+    apex = np.array([0.0, -0.060]) if kind == "convex" else np.zeros(2)
+    sigma = np.radians(0.5)
+    target_angle = np.radians(10.0)
+    target = apex + 0.1 * np.array([np.sin(target_angle), np.cos(target_angle)])
+    lines = []
+    for angle in np.radians(np.arange(6.0, 14.0, 0.1)):
+        position, steer = (angle, 0.0) if kind == "convex" else (0.0, angle)
+        beam = mbf_geom.beam_on_probe(probe, position, steer, start_depth=0.075 + apex[1],
+                                      length=4096)
+        line = mbf_float_bf.Line(None, np.arange(beam.length), beam.depths(C, FS),
+                                 beam.points(C, FS), None)
+        distance = np.hypot(*(line.points - apex).T)
+        ring = np.exp(-0.5 * ((distance - 0.1) / 0.3e-3) ** 2)
+        line.iq = ring * np.exp(-0.5 * ((angle - target_angle) / sigma) ** 2) + 0j
+        lines.append(line)
+    assert np.allclose(mbf_float_bf.sector_apex(lines), apex, atol=1e-9)
+    expected = 2.0 * np.sqrt(2.0 * np.log(2.0)) * sigma * 0.1
+    assert mbf_float_bf.lateral_width_arc(lines, target) == pytest.approx(expected, rel=0.01)
