@@ -78,11 +78,11 @@ def list_files(filelist):
     """Source files of a file list, nested lists included, relative to the root."""
     files = []
     with open(os.path.join(ROOT, filelist)) as handle:
-        words = handle.read().split()
-    for number, word in enumerate(words):
+        words = iter(handle.read().split())
+    for word in words:
         if word in ("-f", "-F"):
-            files += list_files(words[number + 1])
-        elif word.endswith((".sv", ".v")) and (number == 0 or words[number - 1] not in ("-f", "-F")):
+            files += list_files(next(words))
+        elif word.endswith((".sv", ".v")):
             files.append(word)
     return files
 
