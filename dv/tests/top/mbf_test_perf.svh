@@ -90,7 +90,7 @@ function automatic longint perf_last_offset(line_entry_t entry);
 
     case (entry.tx_model)
       TX_FOCUSED: transmit = depth;
-      TX_PLANE:   transmit = focus_x * tx_x + focus_z * tx_z;
+      TX_PLANE: transmit = focus_x * tx_x + focus_z * tx_z;
       TX_DIVERGING: begin
         real source_x = perf_coord(entry.tx_source.x);
         real source_z = perf_coord(entry.tx_source.z);
@@ -159,9 +159,9 @@ function automatic line_entry_t perf_diverging_entry(tx_desc_t desc, real degree
   real unit = sample_distance_m(sound_speed);
   int start = $rtoi(2.0 * PERF_MIN_DEPTH / unit + 0.5);
   int last = $rtoi($floor(2.0 * PERF_MAX_DEPTH / unit));
-  line_entry_t entry = perf_steered(focused_entry(
-                                    desc, NUM_BEAMS, last - start + 1, 2, start, PERF_BEAM_SPACING
-                                    ), degrees);
+  line_entry_t entry = perf_steered(
+      focused_entry(desc, NUM_BEAMS, last - start + 1, 2, start, PERF_BEAM_SPACING), degrees
+  );
   entry.tx_model = TX_DIVERGING;
   entry.tx_source.x = metres_to_coord(0.0);
   entry.tx_source.z = metres_to_coord(-PERF_SOURCE_DEPTH);
@@ -177,6 +177,15 @@ task automatic perf_ring(int samples, int count);
   slot_stride = (bytes + 32'hFF) & ~32'hFF;
   slot_count  = count;
 endtask
+
+// Slot size in samples for the longest of a set of lines
+function automatic int perf_slot_samples(line_entry_t lines[$]);
+  int samples = PERF_SHORT_LENGTH;
+  foreach (lines[n]) begin
+    if (entry_samples(lines[n]) > samples) samples = entry_samples(lines[n]);
+  end
+  return samples;
+endfunction
 
 task automatic perf_bus();
   u_axi.response_latency  = PERF_RESPONSE_LATENCY;
@@ -313,9 +322,7 @@ task automatic perf_run_latency(string kind, line_entry_t lines[$], int repeats)
   line_entry_t fired  [$];
   longint      sample;
   int          worst;
-  int          slot_samples = PERF_SHORT_LENGTH;
-  foreach (lines[n]) if (entry_samples(lines[n]) > slot_samples) slot_samples = entry_samples(lines[n]);
-  perf_ring(slot_samples, 16);
+  perf_ring(perf_slot_samples(lines), 16);
   perf_bus();
   bring_up(lines, lines.size());
   perf_start();
@@ -491,11 +498,11 @@ endtask
 task automatic run_perf_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "throughput":    test_throughput();
-    "latency":       test_latency();
-    "latency_plane": test_latency_plane();
+    "throughput":        test_throughput();
+    "latency":           test_latency();
+    "latency_plane":     test_latency_plane();
     "latency_diverging": test_latency_diverging();
-    "image_dump":    test_image_dump();
-    default:         found = 1'b0;
+    "image_dump":        test_image_dump();
+    default:             found = 1'b0;
   endcase
 endtask
