@@ -19,6 +19,7 @@ localparam real PERF_SLOW_SOUND_SPEED = 1400.0;
 localparam real PERF_MIN_DEPTH = 2.0e-3;
 localparam real PERF_MAX_DEPTH = 300.0e-3;
 localparam real PERF_SOURCE_DEPTH = 10.0e-3;
+localparam real PERF_DIVERGING_SPACING = 0.05e-3;
 
 // ----------------------------------------------------------------------------
 // Port monitors
@@ -154,13 +155,15 @@ endfunction
 // Diverging-wave line over the whole depth range, from a virtual source on
 // the array axis behind the face. Time zero is the wave crossing the face
 // centre, and the depth step is one half because the wave runs along the
-// beams at depth.
+// beams at depth. The beams are closer than on focused lines because the
+// transmit time differs between them near the face, and at 0.15 mm a line
+// steered by 20 degrees leaves the window (WINDOW drop in the bit-true model).
 function automatic line_entry_t perf_diverging_entry(tx_desc_t desc, real degrees);
   real unit = sample_distance_m(sound_speed);
   int start = $rtoi(2.0 * PERF_MIN_DEPTH / unit + 0.5);
   int last = $rtoi($floor(2.0 * PERF_MAX_DEPTH / unit));
   line_entry_t entry = perf_steered(
-      focused_entry(desc, NUM_BEAMS, last - start + 1, 2, start, PERF_BEAM_SPACING), degrees
+      focused_entry(desc, NUM_BEAMS, last - start + 1, 2, start, PERF_DIVERGING_SPACING), degrees
   );
   entry.tx_model = TX_DIVERGING;
   entry.tx_source.x = metres_to_coord(0.0);
