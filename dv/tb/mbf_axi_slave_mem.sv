@@ -313,8 +313,13 @@ module mbf_axi_slave_mem
   assert property (p_valid_known)
   else tb_error("AXI: AWVALID, WVALID or BREADY unknown");
 
+  // The check starts at the second edge, where $past has a real sample. At
+  // the first edge it would read the random start value of its history.
+  bit past_valid = 1'b0;
+  always @(posedge i_clk) past_valid <= 1'b1;
+
   property p_idle_in_reset;
-    @(posedge i_clk) (!i_rst_n && $past(
+    @(posedge i_clk) (past_valid && !i_rst_n && $past(
         !i_rst_n
     )) |-> (!i_awvalid && !i_wvalid);
   endproperty
