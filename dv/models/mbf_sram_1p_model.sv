@@ -20,7 +20,9 @@ module mbf_sram_1p_model #(
   logic [WIDTH-1:0] mem[DEPTH];
 
   // Words drawn one by one on +RANDOM_RAM, because the random start of the
-  // lint and coverage simulator gives every word of an array one value.
+  // coverage simulator gives every word of an array one value. Synthesis lint
+  // refuses a start value, so the block is read by that simulator alone.
+`ifdef VERILATOR
   initial begin : random_fill
     logic [WIDTH-1:0] value;
     if ($test$plusargs("RANDOM_RAM")) begin
@@ -31,6 +33,7 @@ module mbf_sram_1p_model #(
       end
     end
   end
+`endif
 
   // Write-through returns the written word on the read port, as the datasheet
   // operation table gives for A_WEN and A_REN both high.

@@ -28,7 +28,9 @@ module mbf_sram_2p_model #(
   logic [WIDTH-1:0] mem[DEPTH];
 
   // Words drawn one by one on +RANDOM_RAM, because the random start of the
-  // lint and coverage simulator gives every word of an array one value.
+  // coverage simulator gives every word of an array one value. Synthesis lint
+  // refuses a start value, so the block is read by that simulator alone.
+`ifdef VERILATOR
   initial begin : random_fill
     logic [WIDTH-1:0] value;
     if ($test$plusargs("RANDOM_RAM")) begin
@@ -39,6 +41,7 @@ module mbf_sram_2p_model #(
       end
     end
   end
+`endif
 
   // The macro has no conflict handling, so a read of the address written in
   // the same cycle returns X here.
