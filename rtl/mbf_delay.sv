@@ -554,6 +554,7 @@ module mbf_delay
 
       mbf_delay_track u_track (
           .i_clk        (i_clk),
+          .i_rst_n      (i_rst_n),
           .i_en         (en),
           .i_step       (track_step),
           .i_load       (load),
@@ -585,6 +586,7 @@ module mbf_delay
     for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_beam
       mbf_delay_pair u_pair (
           .i_clk        (i_clk),
+          .i_rst_n      (i_rst_n),
           .i_en         (en),
           .i_step       (track_step),
           .i_load       (load),

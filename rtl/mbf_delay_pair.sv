@@ -7,6 +7,7 @@ module mbf_delay_pair
   import mbf_delay_pkg::*;
 (
     input  logic         i_clk,
+    input  logic         i_rst_n,
     input  logic         i_en,
     input  logic         i_step,
     input  logic         i_load,
@@ -51,6 +52,7 @@ module mbf_delay_pair
   // --------------------------------------------------------------------------
   mbf_delay_track u_track (
       .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
       .i_en         (i_en),
       .i_step       (i_step),
       .i_load       (i_load),
@@ -118,7 +120,7 @@ module mbf_delay_pair
   // Assertions
   // --------------------------------------------------------------------------
   a_ptr_step :
-  assert property (@(posedge i_clk) i_front_load && !i_front_start && !i_front_tap && !i_front_token
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_front_load && !i_front_start && !i_front_tap && !i_front_token
                    |-> ptr_nxt == o_ptr || ptr_nxt == o_ptr + ptr_t'(1))
   else $error("mbf_delay_pair: pointer step outside 0 or 1");
 

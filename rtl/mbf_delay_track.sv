@@ -6,6 +6,7 @@ module mbf_delay_track
   import mbf_delay_pkg::*;
 (
     input  logic   i_clk,
+    input  logic   i_rst_n,
     input  logic   i_en,
     input  logic   i_step,
     input  logic   i_load,
@@ -141,29 +142,29 @@ module mbf_delay_track
   assign full_over = full_sum - (EXT_W'({dist_r, 1'b1}) <<< Q_FRAC);
 
   a_load_select :
-  assert property (@(posedge i_clk) i_load |-> i_load_sel)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> i_load_sel)
   else $error("mbf_delay_track: load without the shadow selected");
 
   a_step_select :
-  assert property (@(posedge i_clk) i_step |-> !i_load_sel)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |-> !i_load_sel)
   else $error("mbf_delay_track: step with the shadow selected");
 
   // The focus moves less than one sample per step, so one correction suffices
   a_one_correction :
-  assert property (@(posedge i_clk) i_step && !i_load
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step && !i_load
                    |-> (under >= 0 || !sum[WHOLE_W-1]) && (over < whole_t'({dist_r, 1'b1}) + whole_t'(2)))
   else $error("mbf_delay_track: distance moved by more than one sample");
 
   a_residual_range :
-  assert property (@(posedge i_clk) i_step |-> res_r < (RES_W'({dist_r, 1'b1}) << Q_FRAC))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |-> res_r < (RES_W'({dist_r, 1'b1}) << Q_FRAC))
   else $error("mbf_delay_track: residual outside the distance step");
 
   a_no_wrap_down :
-  assert property (@(posedge i_clk) i_step && sum[WHOLE_W-1] |-> dist_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step && sum[WHOLE_W-1] |-> dist_r != '0)
   else $error("mbf_delay_track: distance below zero");
 
   a_split_sum :
-  assert property (@(posedge i_clk) i_step
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step
                    |-> full_sum == {sum, frac_sum[Q_FRAC-1:0]}
                        && full_over == {over, frac_sum[Q_FRAC-1:0]})
   else $error("mbf_delay_track: split residual differs from the full sum");
