@@ -799,6 +799,7 @@ module tb_mbf_regs;
   // sequencer request. Word 0 of the requested entry must show every write
   // landed before the data cycle and the one landing in it.
   logic [1:0][63:0] word0_model;
+  logic [1:0][63:0] word0_known;
   bit               write_landed = 1'b0;
   bit               seq_read_r = 1'b0;
   int               merged_checks = 0;
@@ -811,19 +812,24 @@ module tb_mbf_regs;
       logic        bank;
       logic [63:0] mask;
       logic [63:0] merged[2];
+      logic [63:0] known [2];
       land = psel && pwrite && (paddr[17:16] == 2'b01) && !write_landed && !seq_lt_req;
       hit  = land && (paddr[14:7] == seq_lt_index) && (paddr[6:3] == 4'h0);
       bank = paddr[15];
       mask = paddr[2] ? {strobe_mask(pstrb), 32'h0} : {32'h0, strobe_mask(pstrb)};
       for (int b = 0; b < 2; b++) begin
         merged[b] = word0_model[b];
-        if (hit && (bank == 1'(b))) merged[b] = (merged[b] & ~mask) | ({pwdata, pwdata} & mask);
+        known[b]  = word0_known[b];
+        if (hit && (bank == 1'(b))) begin
+          merged[b] = (merged[b] & ~mask) | ({pwdata, pwdata} & mask);
+          known[b]  = known[b] | mask;
+        end
       end
       if (seq_lt_written !== hit)
         fail($sformatf("sequencer written flag %b, expected %b", seq_lt_written, hit));
       if (seq_read_r) begin
         for (int b = 0; b < 2; b++) begin
-          if (seq_lt_rdata[b] !== merged[b]) begin
+          if (((seq_lt_rdata[b] ^ merged[b]) & known[b]) !== 0) begin
             fail($sformatf(
                  "sequencer word 0 bank %0d = %h, expected %h", b, seq_lt_rdata[b], merged[b]));
           end
@@ -833,6 +839,8 @@ module tb_mbf_regs;
       if (hit) written_pulses++;
       word0_model[0] = merged[0];
       word0_model[1] = merged[1];
+      word0_known[0] = known[0];
+      word0_known[1] = known[1];
       if (psel && penable && pready) write_landed = 1'b0;
       else if (land) write_landed = 1'b1;
     end else begin
@@ -1447,6 +1455,8 @@ module tb_mbf_regs;
                    4'hF);
       word0_model[bank]  = lt_model[bank][index][0];
       word0_model[!bank] = 'x;
+      word0_known[bank]  = lt_known[bank][index][0];
+      word0_known[!bank] = '0;
       @(negedge clk);
       seq_refetch = 1'b1;
       for (int k = 0; k < 300; k++) begin
