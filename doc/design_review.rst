@@ -8,7 +8,9 @@ Mindanao-BF Design Review Record
 Two reviews of the architecture plan, made from the requirements and the
 plan alone, worked concrete cases through it and kept only the faults that a
 failing case could show. Each fault, its severity, the change made and the
-test or run that covers it are listed below. Test names are those of ``dv/tests.list``.
+test or run that covers it are listed below. Faults that tests of the built
+block found later are listed in section 4. Test names are those of
+``dv/tests.list``.
 
 2. First review
 ===============
@@ -53,8 +55,8 @@ changes, and the budgets.
      - Medium
      - One descriptor per group, at its last member's position in firing
        order, holding the member count.
-     - ``comp`` unit test; ``top_compound8`` fails at short member
-       spacing (known issue)
+     - ``comp`` unit test, ``top_compound8``, ``rel_drops_config`` and the
+       other ``rel_drops_*`` cases
    * - R1-4
      - One trigger is missed, or the block is reset while the transmitter runs
        on. Every later descriptor check mismatches, the walk advances with the
@@ -178,8 +180,7 @@ run before the fixes below were made.
        entry 0's descriptor is dropped as a configuration error, so such a
        table fails at once and visibly. Repeated transmit settings use a
        second descriptor index.
-     - ``seq`` unit test, ``formal_seq``; ``top_recurring_entry0``
-       fails on a filter assertion (known issue)
+     - ``seq`` unit test, ``formal_seq``, ``top_recurring_entry0``
    * - R2-4
      - A faulty transmit sequencer triggers every 1,000 cycles while the
        firing queue is full. Every rejected trigger needs an ordered drop
@@ -199,3 +200,102 @@ run before the fixes below were made.
        data is sent, its beats are discarded and its final descriptor is
        written as an AXI drop.
      - ``dma`` unit test, ``top_inprogress_error``
+
+4. Faults found in the built block
+==================================
+
+The faults below were found by tests, proofs and mutants of the built block
+after both reviews. Each row gives the case that failed, the change and the
+tests that now cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 9 28 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B-1
+     - A drop token takes the place of the first member of a compounding
+       group. It gets its own descriptor and the rest of the group a
+       COMPOUND drop, so the group yields two descriptors.
+     - Serious
+     - Every line and token carries its group place in its context. The
+       accumulator groups items by place, and the group's one descriptor is
+       a COMPOUND drop whenever any place was taken by a token or a dropped
+       line, whatever the cause and the place.
+     - ``comp`` unit test (places), ``rel_drops_config``,
+       ``rel_drops_sequence``, ``rel_drops_adc``, ``rel_drops_overrun``,
+       ``rel_drops_window``, ``rel_drops_delay``
+   * - B-2
+     - A BUSY run is counted in the context of a group member that the
+       accumulator absorbs. The tag is released without a descriptor, so
+       the run's BUSY descriptor is never written.
+     - Serious
+     - A line that continues the group takes the run over. The runs of a
+       group are written as one BUSY descriptor right after the group's
+       descriptor, and a BUSY reject that takes a place drops the group.
+     - ``seq`` and ``comp`` unit tests, ``rel_busy_group``,
+       ``rel_drops_busy``
+   * - B-3
+     - Triggers closer than three cycles apart fill the intake and are lost
+       without a descriptor.
+     - Serious
+     - The sequencer decides one trigger per cycle from a prefetched entry.
+       A trigger is still lost when all 16 tags are held by lines past the
+       firing queue (known issue).
+     - ``seq`` unit test, ``formal_seq`` and the proof ``seq/burst``,
+       ``rel_bursts_mid_1``, ``rel_bursts_full_1``
+   * - B-4
+     - A line whose delay runs two or more samples ahead of its pointer,
+       because its depth step is too large, has its fraction clamped and is
+       reported complete with delays off by whole samples.
+     - Serious
+     - A fraction above the applied range on a weighted pair raises DELAY
+       and drops the line, as one below it does.
+     - ``delay`` unit test, ``rel_delay_steps``, ``rel_drops_delay``
+   * - B-5
+     - A token in the last member place of a group. The bit-true model
+       writes COMPOUND, the design the token's own cause.
+     - Medium
+     - The group rule of B-1 covers the last place too, in the
+       specification, the model and the design.
+     - ``rel_last_token``
+   * - B-6
+     - A line switch costs up to 23 cycles when setup sends its channels out
+       of order while the front is idle.
+     - Medium
+     - Setup sends channels in order, which an assertion checks, and an
+       assertion at the top level bounds the cycles lost at every switch to
+       16 in every test.
+     - Every top-level test (``a_line_switch``), ``top_short_lines``
+   * - B-7
+     - Software traffic to the tables lengthens line setup past its budget
+       of 128 cycles.
+     - Medium
+     - Hardware reads already took the table ports first. A write to word 0
+       of the walk entry now waits while setup reads the line table, and
+       the APB wait states are bounded as the interface specification
+       states.
+     - ``regs`` unit test, ``rel_interval_scan``
+   * - B-8
+     - Lines shorter than about 125 samples leave the front idle, because
+       the next setup starts only after the current line's first sample.
+     - Medium
+     - The firing-interval rule is max(L + 16, 144) cycles, and the early
+       flag follows it.
+     - ``top_short_lines``, ``rel_short_lines``
+   * - B-9
+     - After an error response on a line's data, the DMA could issue one
+       more burst of that line in the next cycle.
+     - Serious
+     - The burst request is gated by the line's error bit.
+     - Proof ``dma/data``, ``formal_dma``, ``dma`` unit test
+   * - B-10
+     - The distance tracker's assertions fired at the first clock edge from
+       a random start state, before reset had cleared the control inputs.
+     - Low
+     - The tracker and the pair take the block reset for their assertions.
+     - ``delay`` unit test from random start state

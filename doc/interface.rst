@@ -103,7 +103,9 @@ All ports are synchronous to ``i_clk``. The table below lists them.
 ==================
 
 The block has a single clock domain, so a reset of the block is a reset of
-the clock domain. While ``i_rst_n`` is low and in the cycle it rises:
+the clock domain. The reset is synchronous, so its effect starts at the first
+rising edge of ``i_clk`` with ``i_rst_n`` low. From that edge, while
+``i_rst_n`` is low and in the cycle it rises:
 
 * ``o_pready`` is low, so no APB transfer completes, and ``o_pslverr`` is low.
 * ``o_awvalid`` and ``o_wvalid`` are low and ``o_bready`` is low, so no AXI
