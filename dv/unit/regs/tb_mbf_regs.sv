@@ -552,7 +552,8 @@ module tb_mbf_regs;
   bit     kick_geo = 1'b0;
   int     kick_delay = 0;
   logic   kick_bank = 1'b0;
-  event   kick_armed;
+  bit     kick_armed = 1'b0;
+  time    kick_time = 0;
   int     kick_wait = -1;
   int     hw_state = HW_GAP;
   int     hw_count = 0;
@@ -574,7 +575,8 @@ module tb_mbf_regs;
     // cycles after the next transfer's setup cycle begins
     start = 1'b0;
     if (kick_pending && (kick_wait < 0) && (hw_state == HW_GAP) && (seq_wait == 0)) begin
-      ->kick_armed;
+      kick_armed = 1'b1;
+      kick_time  = $time;
       if (kick_delay == 0) start = 1'b1;
       else kick_wait = kick_delay - 1;
     end else if (kick_wait > 0) begin
@@ -668,6 +670,15 @@ module tb_mbf_regs;
         end
       end
     endcase
+  endtask
+
+  // The kick is handed over as a flag that the test clears, because a thread
+  // reaching an event after it fired would miss it. A kick taken later than
+  // the edge that armed it would shift the transfer against the stretch.
+  task automatic wait_kick();
+    wait (kick_armed);
+    kick_armed = 1'b0;
+    if ($time != kick_time) fail("stretch kick taken after its cycle");
   endtask
 
   always @(posedge clk) begin
@@ -1396,6 +1407,10 @@ module tb_mbf_regs;
     end
     check_flop_tables();
 
+    // The directed writes below need both shadow banks free of readers, and
+    // the last random pick may have left one in use.
+    set_in_use('0);
+
     // Reset in the middle of a waiting transfer, then an access at once
     @(posedge clk);
     traffic_on = 1'b0;
@@ -1564,12 +1579,12 @@ module tb_mbf_regs;
         kick_bank  = 1'(b);
         kick_delay = 1;
         kick_line  = 1'b1;
-        @(kick_armed);
+        wait_kick();
         table_access(1'b0, 18'h10000 + 18'(b * 18'h8000) + 18'h10C, 0, 4'h0);
         if (last_waits != 27)
           fail($sformatf("line-table read worst case %0d wait states", last_waits));
         kick_geo = 1'b1;
-        @(kick_armed);
+        wait_kick();
         table_access(1'b0, 18'h20000 + 18'(b * 18'h1000) + 18'h38, 0, 4'h0);
         if (last_waits != 66)
           fail($sformatf("geometry read worst case %0d wait states", last_waits));
@@ -1577,20 +1592,24 @@ module tb_mbf_regs;
 
       // Writes: word 0 of the walk entry waits out the whole stretch, other
       // words take the port at once, geometry waits for its stretch
+      if (!table_write_allowed(TABLE_LINE, !model_active[TABLE_LINE]))
+        fail("line-table shadow bank not writable");
+      if (!table_write_allowed(TABLE_GEOM, !model_active[TABLE_GEOM]))
+        fail("geometry shadow bank not writable");
       walk_index      = line_index_t'($urandom_range(0, 7));
       seq_index_fixed = 1'b1;
       seq_lt_index    = walk_index;
       kick_bank       = model_active[TABLE_LINE];
       kick_delay      = 0;
       kick_line       = 1'b1;
-      @(kick_armed);
+      wait_kick();
       table_access(1'b1,
                    18'h10000 + 18'(!model_active[TABLE_LINE] * 18'h8000) + 18'(walk_index * 128),
                    $urandom, 4'hF);
       if (last_waits != 25)
         fail($sformatf("walk-entry write worst case %0d wait states", last_waits));
       kick_line = 1'b1;
-      @(kick_armed);
+      wait_kick();
       table_access(
           1'b1, 18'h10000 + 18'(!model_active[TABLE_LINE] * 18'h8000) + 18'(walk_index * 128 + 8),
           $urandom, 4'hF);
@@ -1598,7 +1617,7 @@ module tb_mbf_regs;
         fail($sformatf("line-table write beside a stretch %0d wait states", last_waits));
       seq_index_fixed = 1'b0;
       kick_geo = 1'b1;
-      @(kick_armed);
+      wait_kick();
       table_access(1'b1, 18'h20000 + 18'(!model_active[TABLE_GEOM] * 18'h1000) + 18'h14, $urandom,
                    4'hF);
       if (last_waits != 64)
