@@ -7,7 +7,13 @@ package mbf_pkg;
   // --------------------------------------------------------------------------
   // Block size
   // --------------------------------------------------------------------------
+  // Layout builds the per-lane units at fewer channels through this define
+`ifdef MBF_NUM_CHANNELS
+  localparam int NUM_CHANNELS = `MBF_NUM_CHANNELS;
+`else
   localparam int NUM_CHANNELS = 64;
+`endif
+
   localparam int NUM_BEAMS = 4;
   localparam int NUM_ELEMENTS = 192;
   localparam int NUM_TAP_CHANNELS = 4;
