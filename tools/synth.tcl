@@ -5,11 +5,13 @@
 # ----------------------------------------------------------------------------
 # Arguments
 # ----------------------------------------------------------------------------
-# Names and values: top, list, out, sdc, lef, libs (a list) and threads
+# Names and values: top, list, out, sdc, lef, libs (a list) and threads, and
+# optionally defines (a list of NAME=VALUE) and stages (a folder for
+# equivalence checking)
 if {[llength $argv] % 2 != 0} {
   error "synth.tcl takes pairs of name and value, got: $argv"
 }
-set option [dict create threads 1]
+set option [dict create threads 1 defines {} stages {}]
 foreach {name value} $argv {
   dict set option $name $value
 }
@@ -79,6 +81,9 @@ set read_options [list -top $top]
 foreach folder $includes {
   lappend read_options -include $folder
 }
+foreach define [dict get $option defines] {
+  lappend read_options -define $define
+}
 read_rtl {*}$read_options {*}$sources
 
 # Registers keep the polarity of the source, so equivalence can pair them
@@ -90,7 +95,11 @@ read_sdc [dict get $option sdc]
 # ----------------------------------------------------------------------------
 # Synthesis and results
 # ----------------------------------------------------------------------------
-synthesize
+set synth_options {}
+if {[dict get $option stages] ne ""} {
+  lappend synth_options -stages [dict get $option stages]
+}
+synthesize {*}$synth_options
 
 write_netlist $out/$top.v
 report_results > $out/results.rpt
