@@ -4,6 +4,8 @@
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
+include pnr/units.mk
 
 BUILD       ?= build
 SEED        ?= 1
@@ -22,7 +24,7 @@ LIST_min     = $(RTL_MIN)
 VERILATOR_LINT = verilator --lint-only -Wall --timescale 1ns/1ps lint/verilator.vlt
 SLANG_LINT     = slang --quiet --timescale 1ns/1ps -Wextra
 
-.PHONY: all ci lint test elab test-python scenes accuracy throughput latency image coverage formal mutants synth synth-unit tool-versions clean
+.PHONY: all ci lint test elab test-python scenes accuracy throughput latency image coverage formal mutants synth synth-unit pnr pnr-unit equiv tool-versions clean
 
 all: ci
 
@@ -138,6 +140,36 @@ synth:
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit needs UNIT=<module>"; exit 1; }
 	$(call SYNTH_MODULE,$(UNIT))
+
+# ----------------------------------------------------------------------------
+# Layout and equivalence of each unit alone, outside the per-landing CI
+# ----------------------------------------------------------------------------
+CHANNELS ?= $(or $(PNR_CHANNELS_$(UNIT)),$(PNR_FULL_CHANNELS))
+PNR_REPORT = $(PYTHON) pnr/report.py
+
+ifdef UNIT
+pnr: pnr-unit
+else
+pnr:
+	@failed=""; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	test -z "$$failed" || { echo "pnr failed:$$failed"; exit 1; }
+endif
+
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "pnr-unit needs UNIT=<module>"; exit 1; }
+	rm -rf $(PNR_DIR)/$(UNIT) && mkdir -p $(PNR_DIR)/$(UNIT)
+	echo $(CHANNELS) > $(PNR_DIR)/$(UNIT)/channels
+	$(call PNR_SYNTH,$(UNIT),$(CHANNELS))
+	$(call PNR_FLOW,$(UNIT))
+	$(call PNR_EQUIV,$(UNIT),$(CHANNELS))
+	$(PNR_REPORT) $(PNR_DIR)/$(UNIT)
+
+equiv:
+	@test -n "$(UNIT)" || { echo "equiv needs UNIT=<module>"; exit 1; }
+	$(call PNR_EQUIV,$(UNIT),$$(cat $(PNR_DIR)/$(UNIT)/channels))
+	$(PNR_REPORT) $(PNR_DIR)/$(UNIT)
 
 tool-versions:
 	@$(TOOL_VERSIONS)

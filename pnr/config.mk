@@ -1,0 +1,50 @@
+# ============================================================================
+# config.mk : layout settings of one unit for the stock flow
+# ============================================================================
+
+# The make target passes PNR_UNIT, PNR_NETLIST and PNR_HOME (the top folder
+# of the repository). Every unit is laid out from this file and the one SDC.
+
+export DESIGN_NAME        = $(PNR_UNIT)
+export DESIGN_NICKNAME    = $(PNR_UNIT)
+export PLATFORM           = ihp-sg13g2
+
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE            = $(PNR_HOME)/syn/mbf.sdc
+
+# ----------------------------------------------------------------------------
+# Corners and libraries
+# ----------------------------------------------------------------------------
+export CORNERS            = slow fast
+
+SRAM_HOME                 = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS               = RM_IHPSG13_1P_512x64_c2_bm_bist  \
+                            RM_IHPSG13_1P_1024x32_c2_bm_bist \
+                            RM_IHPSG13_1P_2048x64_c2_bm_bist \
+                            RM_IHPSG13_2P_256x32_c2_bm_bist
+
+export ADDITIONAL_LEFS      = $(foreach macro,$(SRAM_MACROS),$(SRAM_HOME)/lef/$(macro).lef)
+export ADDITIONAL_GDS       = $(foreach macro,$(SRAM_MACROS),$(SRAM_HOME)/gds/$(macro).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_HOME)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_HOME)/lib/$(macro)_fast_1p32V_m55C.lib)
+export ADDITIONAL_TYP_LIBS  = $(foreach macro,$(SRAM_MACROS),$(SRAM_HOME)/lib/$(macro)_typ_1p20V_25C.lib)
+
+# ----------------------------------------------------------------------------
+# Floorplan, macros and power grid
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION  ?= 45
+export PLACE_DENSITY     ?= 0.60
+export MACRO_PLACE_HALO   = 20 20
+export PDN_TCL            = $(PNR_HOME)/pnr/pdn.tcl
+
+# ----------------------------------------------------------------------------
+# Timing repair and hooks
+# ----------------------------------------------------------------------------
+export HOLD_SLACK_MARGIN  = 0.2
+export TNS_END_PERCENT    = 100
+
+export PRE_FLOORPLAN_TCL  = $(PNR_HOME)/pnr/reset_untimed.tcl
+export POST_FLOORPLAN_TCL = $(PNR_HOME)/pnr/reset_timed.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)/pnr/signoff.tcl
+
+export USE_FILL           = 1
