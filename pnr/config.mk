@@ -32,8 +32,16 @@ export ADDITIONAL_TYP_LIBS  = $(foreach macro,$(SRAM_MACROS),$(SRAM_HOME)/lib/$(
 # ----------------------------------------------------------------------------
 # Floorplan, macros and power grid
 # ----------------------------------------------------------------------------
-export CORE_UTILIZATION  ?= 45
+export CORE_UTILIZATION  ?= $(or $(PNR_UTILIZATION_$(PNR_UNIT)),45)
 export PLACE_DENSITY     ?= 0.60
+
+# A unit alone has the buses of its neighbors on its ports, so pins go on two
+# layers each way, and a unit with far more pins than its area gives room for
+# gets a sparser core. Pins on every track left spacing faults between
+# neighboring pins.
+export IO_PLACER_H        = Metal3 Metal5
+export IO_PLACER_V        = Metal2 Metal4
+PNR_UTILIZATION_mbf_sum   = 25
 export MACRO_PLACE_HALO   = 20 20
 export PDN_TCL            = $(PNR_HOME)/pnr/pdn.tcl
 

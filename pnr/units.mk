@@ -9,7 +9,7 @@ PNR_UNITS              = mbf_rot_lane mbf_seq mbf_lctx mbf_comp mbf_dma mbf_sum 
                          mbf_bfilt
 
 PNR_FULL_CHANNELS      = 64
-PNR_CHANNELS_mbf_dbuf  = 4
+PNR_CHANNELS_mbf_dbuf  = 8
 PNR_CHANNELS_mbf_rot   = 2
 PNR_CHANNELS_mbf_delay = 4
 PNR_CHANNELS_mbf_apod  = 16
