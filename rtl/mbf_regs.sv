@@ -186,6 +186,7 @@ module mbf_regs
   logic      [            31:0]                line_count_r;
   logic      [            31:0]                drop_count_r;
   logic      [NUM_CHANNELS-1:0]                dead_r;
+  logic      [            63:0]                dead_word;
   logic      [NUM_CHANNELS-1:0][CHANNEL_W-1:0] lane_map_r;
   logic      [     EVENT_W-1:0]                events_r;
   logic      [     EVENT_W-1:0]                irq_enable_r;
@@ -224,6 +225,7 @@ module mbf_regs
   end
 
   assign lane_word = 4'((csr_offset - REG_LANE_MAP) >> 2);
+  assign dead_word = 64'(dead_r);
 
   always_comb begin
     csr_rdata = '0;
@@ -254,8 +256,8 @@ module mbf_regs
       REG_LINE_COUNT: csr_rdata = line_count_r;
       REG_DROP_COUNT: csr_rdata = drop_count_r;
       REG_SAMPLE_COUNT: csr_rdata = i_sample_count;
-      REG_DEAD_LO: csr_rdata = dead_r[31:0];
-      REG_DEAD_HI: csr_rdata = dead_r[63:32];
+      REG_DEAD_LO: csr_rdata = dead_word[31:0];
+      REG_DEAD_HI: csr_rdata = dead_word[63:32];
       default: begin
         for (int j = 0; j < 4; j++) begin
           csr_rdata[j*8+:8] = 8'(lane_map_r[{lane_word, 2'(j)}]);
@@ -439,8 +441,8 @@ module mbf_regs
         REG_SLOT_STRIDE: slot_stride_r <= {merged[31:8], 8'h00};
         REG_SLOT_COUNT:  slot_count_r <= merged[15:0];
         REG_DESC_BASE:   desc_base_r <= {merged[31:4], 4'h0};
-        REG_DEAD_LO:     dead_r[31:0] <= merged;
-        REG_DEAD_HI:     dead_r[63:32] <= merged;
+        REG_DEAD_LO:     dead_r <= NUM_CHANNELS'({dead_word[63:32], merged});
+        REG_DEAD_HI:     dead_r <= NUM_CHANNELS'({merged, dead_word[31:0]});
         default: begin
           if (csr_offset >= REG_LANE_MAP) begin
             for (int j = 0; j < 4; j++) begin
