@@ -37,7 +37,7 @@ module mbf_apod
   localparam int LANES = 8;
   localparam int LANE_W = $clog2(LANES);
   localparam int SLOTS = NUM_CHANNELS / LANES;
-  localparam int SLOT_W = $clog2(SLOTS);
+  localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int ZONE_W = 4;
   localparam int ZONE_INDEX_W = 13;
   localparam int BOUND_W = 2 * ZONE_INDEX_W;
@@ -50,7 +50,7 @@ module mbf_apod
   localparam int RECIP_W = 28;
   localparam int GATE_W = 26;
   localparam int GATE_WORD_W = NUM_BEAMS * GATE_W;
-  localparam int STORE_DEPTH = 2 * SLOTS;
+  localparam int STORE_DEPTH = 2 << SLOT_W;
 
   localparam int DIFF_W = SPOS_W + 1;
   localparam int DIFF_SHIFT = 6;
@@ -252,7 +252,7 @@ module mbf_apod
     ) u_store (
         .i_clk    (i_clk),
         .i_wr_en  (geo3_valid_r && geo3_channel_r[LANE_W-1:0] == LANE_W'(j)),
-        .i_wr_addr({~line_set_r, geo3_channel_r[CHANNEL_W-1:LANE_W]}),
+        .i_wr_addr({~line_set_r, SLOT_W'(geo3_channel_r >> LANE_W)}),
         .i_wr_data(gate_word),
         .i_rd_en  (issue),
         .i_rd_addr({issue_set, issue_slot}),
@@ -342,7 +342,7 @@ module mbf_apod
     ) u_store (
         .i_clk    (i_clk),
         .i_wr_en  (bound_valid && bound_channel[LANE_W-1:0] == LANE_W'(j)),
-        .i_wr_addr({~line_set_r, bound_channel[CHANNEL_W-1:LANE_W]}),
+        .i_wr_addr({~line_set_r, SLOT_W'(bound_channel >> LANE_W)}),
         .i_wr_data(bound_word),
         .i_rd_en  (issue),
         .i_rd_addr({issue_set, issue_slot}),
@@ -521,8 +521,8 @@ module mbf_apod
         shadow_ready_r  <= 1'b0;
       end else begin
         if (bound_valid) begin
-          slot_count_r[bound_channel[CHANNEL_W-1:LANE_W]] <=
-              slot_count_r[bound_channel[CHANNEL_W-1:LANE_W]] + 1'b1;
+          slot_count_r[SLOT_W'(bound_channel >> LANE_W)] <=
+              slot_count_r[SLOT_W'(bound_channel >> LANE_W)] + 1'b1;
         end
         if (issue_shadow) begin
           issued_r[shadow_job_zone][shadow_job_slot] <= 1'b1;
@@ -669,7 +669,7 @@ module mbf_apod
 
   a_slot_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      bound_valid |-> slot_count_r[bound_channel[CHANNEL_W-1:LANE_W]] < SLOT_COUNT_W'(LANES));
+      bound_valid |-> slot_count_r[SLOT_W'(bound_channel >> LANE_W)] < SLOT_COUNT_W'(LANES));
 
   a_shadow_issue_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
