@@ -73,6 +73,9 @@ package mbf_tb_pkg;
   localparam int RESET_ACTIVE_BANK = 0;
   localparam int LANE_MAP_PER_WORD = 4;
   localparam int LANE_MAP_FIELD_W = 8;
+  localparam logic [63:0] DEAD_MASK_WRITABLE = {64{1'b1}} >> (64 - NUM_CHANNELS);
+  localparam logic [31:0] LANE_MAP_WRITABLE = {LANE_MAP_PER_WORD{8'((1 << CHANNEL_W) - 1)}};
+  localparam int APERTURE_START = (NUM_ELEMENTS - NUM_CHANNELS) / 2;
   localparam int EVENT_LINE_DONE = 0;
   localparam int EVENT_DESC_ERROR = 11;
   localparam int EVENT_EARLY_TRIGGER = 12;
@@ -144,17 +147,17 @@ package mbf_tb_pkg;
     specs.push_back('{"DROP_COUNT", REG_DROP_COUNT, ACCESS_RW, 32'h0, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
                     1'b0});
     specs.push_back('{"SAMPLE_COUNT", REG_SAMPLE_COUNT, ACCESS_RO, 32'h0, 32'h0, 32'h0, 1'b0});
-    specs.push_back('{"DEAD_LO", REG_DEAD_MASK_LO, ACCESS_RW, 32'h0, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
-                    1'b1});
-    specs.push_back('{"DEAD_HI", REG_DEAD_MASK_HI, ACCESS_RW, 32'h0, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
-                    1'b1});
+    specs.push_back('{"DEAD_LO", REG_DEAD_MASK_LO, ACCESS_RW, 32'h0, DEAD_MASK_WRITABLE[31:0],
+                    32'hFFFF_FFFF, 1'b1});
+    specs.push_back('{"DEAD_HI", REG_DEAD_MASK_HI, ACCESS_RW, 32'h0, DEAD_MASK_WRITABLE[63:32],
+                    32'hFFFF_FFFF, 1'b1});
     for (int word = 0; word < NUM_CHANNELS / LANE_MAP_PER_WORD; word++) begin
       logic [31:0] identity = '0;
       for (int k = 0; k < LANE_MAP_PER_WORD; k++) begin
         identity[k*LANE_MAP_FIELD_W+:LANE_MAP_FIELD_W] = LANE_MAP_FIELD_W'(word * 4 + k);
       end
       specs.push_back('{$sformatf("LANE_MAP%0d", word), REG_LANE_MAP + APB_ADDR_W'(4 * word),
-                      ACCESS_RW, identity, 32'h3F3F_3F3F, 32'hFFFF_FFFF, 1'b1});
+                      ACCESS_RW, identity, LANE_MAP_WRITABLE, 32'hFFFF_FFFF, 1'b1});
     end
   endfunction
 

@@ -207,7 +207,7 @@ module mbf_tb_top
   real                          sound_speed = 1540.0;
   real                          frequency = 7.5e6;
   real                          pitch = 0.3e-3;
-  int                           aperture_start = 64;
+  int                           aperture_start = APERTURE_START;
   logic        [AXI_ADDR_W-1:0] ring_base = 32'h1000_0000;
   int unsigned                  slot_stride = 32'h8000;
   int unsigned                  slot_count = 16;
