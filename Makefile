@@ -5,6 +5,7 @@
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
+include tools/gate.mk
 include pnr/units.mk
 
 BUILD       ?= build
@@ -24,7 +25,7 @@ LIST_min     = $(RTL_MIN)
 VERILATOR_LINT = verilator --lint-only -Wall --timescale 1ns/1ps lint/verilator.vlt
 SLANG_LINT     = slang --quiet --timescale 1ns/1ps -Wextra
 
-.PHONY: all ci lint test elab test-python scenes accuracy throughput latency image coverage formal mutants synth synth-unit pnr pnr-unit equiv tool-versions clean
+.PHONY: all ci lint test elab test-python scenes accuracy throughput latency image coverage formal mutants synth synth-unit pnr pnr-unit equiv gate tool-versions clean
 
 all: ci
 
@@ -170,6 +171,64 @@ equiv:
 	@test -n "$(UNIT)" || { echo "equiv needs UNIT=<module>"; exit 1; }
 	$(call PNR_EQUIV,$(UNIT),$$(cat $(PNR_DIR)/$(UNIT)/channels))
 	$(PNR_REPORT) $(PNR_DIR)/$(UNIT)
+
+# ----------------------------------------------------------------------------
+# Gate-level check of a reduced build, outside the per-landing CI
+# ----------------------------------------------------------------------------
+# Synthesis at GATE_CHANNELS, then each test of GATE_TESTS is recorded at the
+# ports of the RTL and replayed into the netlist from unknown values, under
+# Icarus Verilog and under the simulator. Every step runs, and any miss fails.
+gate:
+	@rm -rf $(GATE_DIR) && mkdir -p $(GATE_DIR)
+	@summary=$(GATE_DIR)/summary.txt; failed=""; \
+	printf '%-28s %s\n' channels $(GATE_CHANNELS) > $$summary; \
+	start=$$(date +%s); \
+	if $(GATE_SYNTH) && test -s $(GATE_NETLIST); then \
+	  sed -n 's/^\(cells\|registers\) */\1 /p' $(GATE_DIR)/synth/summary.txt | \
+	    while read name value; do printf '%-28s %s\n' $$name $$value; done >> $$summary; \
+	else \
+	  tail -n 20 $(GATE_DIR)/synth/synth.log; failed="synthesis"; \
+	fi; \
+	printf '%-28s %s\n' synthesis_s $$(( $$(date +%s) - start )) >> $$summary; \
+	for test in $(GATE_TESTS); do \
+	  start=$$(date +%s); \
+	  $(call GATE_RECORD,$$test); status=$$?; \
+	  log=$(GATE_DIR)/vectors/$$test/record.log; \
+	  if [ $$status -ne 0 ] || ! $(call GATE_JUDGE,$$log,PASS $$test) || \
+	     ! test -s $(GATE_DIR)/vectors/$$test/count.hex; then \
+	    failed="$$failed record_$$test"; \
+	  fi; \
+	  printf '%-28s %s\n' record_$${test}_s $$(( $$(date +%s) - start )) >> $$summary; \
+	done; \
+	if [ -z "$$failed" ]; then \
+	  start=$$(date +%s); \
+	  if ! { $(GATE_ICARUS_BUILD); }; then \
+	    tail -n 20 $(GATE_DIR)/icarus/build.log; failed="$$failed icarus_build"; \
+	  fi; \
+	  printf '%-28s %s\n' icarus_build_s $$(( $$(date +%s) - start )) >> $$summary; \
+	  for test in $(GATE_TESTS); do \
+	    [ -f $(GATE_DIR)/icarus/gate.vvp ] || break; \
+	    start=$$(date +%s); \
+	    $(call GATE_ICARUS_RUN,$$test); status=$$?; \
+	    log=$(GATE_DIR)/icarus/$$test.log; \
+	    if [ $$status -ne 0 ] || ! $(call GATE_JUDGE,$$log,PASS gate-level replay); then \
+	      failed="$$failed icarus_$$test"; \
+	    fi; \
+	    printf '%-28s %s\n' icarus_$${test}_s $$(( $$(date +%s) - start )) >> $$summary; \
+	  done; \
+	  for test in $(GATE_TESTS); do \
+	    start=$$(date +%s); \
+	    $(call GATE_SIM_RUN,$$test); status=$$?; \
+	    log=$(GATE_DIR)/sim/$$test.log; \
+	    if [ $$status -ne 0 ] || ! $(call GATE_JUDGE,$$log,PASS gate-level replay); then \
+	      failed="$$failed sim_$$test"; \
+	    fi; \
+	    printf '%-28s %s\n' sim_$${test}_s $$(( $$(date +%s) - start )) >> $$summary; \
+	  done; \
+	fi; \
+	grep -h '^[0-9]* cycles replayed' $(GATE_DIR)/icarus/*.log $(GATE_DIR)/sim/*.log 2>/dev/null; \
+	cat $$summary; \
+	test -z "$$failed" || { echo "gate failed:$$failed"; exit 1; }
 
 tool-versions:
 	@$(TOOL_VERSIONS)
