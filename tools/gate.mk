@@ -4,9 +4,9 @@
 
 # Reduced build, its tests and limits
 GATE_CHANNELS    ?= 8
-GATE_TESTS       ?= reg_reset one_beam
+GATE_TESTS       ?= reg_reset one_beam reset_mid
 GATE_TIMEOUT_S   ?= 3600
-GATE_MEMORY_KB   ?= 14000000
+GATE_MEMORY_KB   ?= 16000000
 GATE_DIR          = $(BUILD)/gate
 GATE_NETLIST      = $(GATE_DIR)/synth/mbf_top.v
 GATE_DEFINE       = MBF_NUM_CHANNELS=$(GATE_CHANNELS)
@@ -38,8 +38,14 @@ GATE_PLUSARGS     = +STIM=$(GATE_DIR)/vectors/$(1)/stim.bin                     
                     +COUNT=$(GATE_DIR)/vectors/$(1)/count.hex
 
 # Icarus Verilog: one compiled netlist, one run per test, without specify
-# blocks. The memory cap ends a run that would starve the machine.
+# blocks. The compiler is refused a start without GATE_MEMORY_KB of free
+# memory, and the cap ends a run that would starve the machine.
+GATE_MEMORY_FREE  = awk '/^MemAvailable:/ {print $$2}' /proc/meminfo
 GATE_ICARUS_BUILD = mkdir -p $(GATE_DIR)/icarus &&                              \
+                    { free_kb=$$($(GATE_MEMORY_FREE));                          \
+                      [ $$free_kb -ge $(GATE_MEMORY_KB) ] ||                    \
+                      { echo "FAIL Icarus needs $(GATE_MEMORY_KB) kB free, $$free_kb kB available" \
+                          > $(GATE_DIR)/icarus/build.log; false; }; } &&        \
                     ( ulimit -v $(GATE_MEMORY_KB) &&                            \
                       timeout $(GATE_TIMEOUT_S) iverilog -g2012 -gno-specify    \
                         -D$(GATE_DEFINE) -s mbf_gate_tb                         \
