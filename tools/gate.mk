@@ -2,11 +2,11 @@
 # gate.mk : commands of the gate-level check
 # ============================================================================
 
-# Reduced build, its tests and limits
-GATE_CHANNELS    ?= 8
+# Channel count of the build, tests and limits
+GATE_CHANNELS    ?= 64
 GATE_TESTS       ?= reg_reset one_beam reset_mid
 GATE_TIMEOUT_S   ?= 3600
-GATE_MEMORY_KB   ?= 16000000
+GATE_MEMORY_KB   ?= 10000000
 GATE_DIR          = $(BUILD)/gate
 GATE_NETLIST      = $(GATE_DIR)/synth/mbf_top.v
 GATE_DEFINE       = MBF_NUM_CHANNELS=$(GATE_CHANNELS)
