@@ -173,7 +173,7 @@ equiv:
 	$(PNR_REPORT) $(PNR_DIR)/$(UNIT)
 
 # ----------------------------------------------------------------------------
-# Gate-level check of a reduced build, outside the per-landing CI
+# Gate-level check, outside the per-landing CI
 # ----------------------------------------------------------------------------
 # Synthesis at GATE_CHANNELS, then each test of GATE_TESTS is recorded at the
 # ports of the RTL and replayed into the netlist from unknown values, under
@@ -203,7 +203,7 @@ gate:
 	if [ -z "$$failed" ]; then \
 	  start=$$(date +%s); \
 	  if ! { $(GATE_ICARUS_BUILD); }; then \
-	    tail -n 20 $(GATE_DIR)/icarus/build.log; failed="$$failed icarus_build"; \
+	    grep -v ifnone $(GATE_DIR)/icarus/build.log | tail -n 20; failed="$$failed icarus_build"; \
 	  fi; \
 	  printf '%-28s %s\n' icarus_build_s $$(( $$(date +%s) - start )) >> $$summary; \
 	  for test in $(GATE_TESTS); do \
