@@ -23,7 +23,7 @@ module mbf_gate_record;
 
   initial begin
     if (!$value$plusargs("RECORD=%s", path)) $fatal(1, "mbf_gate_record needs +RECORD=<folder>");
-    stim_file = $fopen({path, "/stim.bin"}, "w");
+    stim_file   = $fopen({path, "/stim.bin"}, "w");
     expect_file = $fopen({path, "/expect.bin"}, "w");
     if (stim_file == 0 || expect_file == 0) $fatal(1, "cannot write vectors into %s", path);
   end

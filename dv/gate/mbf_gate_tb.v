@@ -19,11 +19,11 @@ module mbf_gate_tb;
 `else
   localparam CHANNELS = 64;
 `endif
-  localparam ADC_W      = 14;
-  localparam TX_DESC_W  = 8;
+  localparam ADC_W = 14;
+  localparam TX_DESC_W = 8;
   localparam APB_ADDR_W = 18;
   localparam APB_DATA_W = 32;
-  localparam AXI_ID_W   = 4;
+  localparam AXI_ID_W = 4;
   localparam AXI_ADDR_W = 32;
   localparam AXI_DATA_W = 128;
   localparam AXI_STRB_W = 16;
@@ -32,61 +32,61 @@ module mbf_gate_tb;
   localparam EXPECT_W   = APB_DATA_W + 2 + AXI_ID_W + AXI_ADDR_W + 8 + 3 + 2 + 1 + 4 + 3 + 4 + 1 +
       AXI_DATA_W + AXI_STRB_W + 1 + 1 + 1 + 1;
   localparam MAX_CYCLES = 65536;
-  localparam PERIOD     = 16.0;
+  localparam PERIOD = 16.0;
   localparam MAX_REPORTS = 20;
 
   // --------------------------------------------------------------------------
   // Vectors
   // --------------------------------------------------------------------------
-  reg  [  STIM_W-1:0] stim_mem    [0:MAX_CYCLES-1];
-  reg  [EXPECT_W-1:0] expect_mem  [0:MAX_CYCLES-1];
-  reg  [        31:0] count_mem   [0:0];
-  reg  [     8*512:1] stim_path;
-  reg  [     8*512:1] expect_path;
-  reg  [     8*512:1] count_path;
+  reg  [        STIM_W-1:0] stim_mem      [0:MAX_CYCLES-1];
+  reg  [      EXPECT_W-1:0] expect_mem    [0:MAX_CYCLES-1];
+  reg  [              31:0] count_mem     [           0:0];
+  reg  [           8*512:1] stim_path;
+  reg  [           8*512:1] expect_path;
+  reg  [           8*512:1] count_path;
 
   // --------------------------------------------------------------------------
   // Ports of the netlist
   // --------------------------------------------------------------------------
-  reg                           clk;
-  reg                           rst_n;
-  reg                           adc_valid;
-  reg                           tx_trigger;
-  reg  [CHANNELS-1:0]           adc_overrange;
-  reg  [CHANNELS*ADC_W-1:0]     adc_data;
-  reg  [TX_DESC_W-1:0]          tx_desc;
-  reg                           psel;
-  reg                           penable;
-  reg                           pwrite;
-  reg  [APB_ADDR_W-1:0]         paddr;
-  reg  [APB_DATA_W-1:0]         pwdata;
-  reg  [3:0]                    pstrb;
-  reg  [2:0]                    pprot;
-  reg                           awready;
-  reg                           wready;
-  reg  [AXI_ID_W-1:0]           bid;
-  reg  [1:0]                    bresp;
-  reg                           bvalid;
+  reg                       clk;
+  reg                       rst_n;
+  reg                       adc_valid;
+  reg                       tx_trigger;
+  reg  [      CHANNELS-1:0] adc_overrange;
+  reg  [CHANNELS*ADC_W-1:0] adc_data;
+  reg  [     TX_DESC_W-1:0] tx_desc;
+  reg                       psel;
+  reg                       penable;
+  reg                       pwrite;
+  reg  [    APB_ADDR_W-1:0] paddr;
+  reg  [    APB_DATA_W-1:0] pwdata;
+  reg  [               3:0] pstrb;
+  reg  [               2:0] pprot;
+  reg                       awready;
+  reg                       wready;
+  reg  [      AXI_ID_W-1:0] bid;
+  reg  [               1:0] bresp;
+  reg                       bvalid;
 
-  wire [APB_DATA_W-1:0]         prdata;
-  wire                          pready;
-  wire                          pslverr;
-  wire [AXI_ID_W-1:0]           awid;
-  wire [AXI_ADDR_W-1:0]         awaddr;
-  wire [7:0]                    awlen;
-  wire [2:0]                    awsize;
-  wire [1:0]                    awburst;
-  wire                          awlock;
-  wire [3:0]                    awcache;
-  wire [2:0]                    awprot;
-  wire [3:0]                    awqos;
-  wire                          awvalid;
-  wire [AXI_DATA_W-1:0]         wdata;
-  wire [AXI_STRB_W-1:0]         wstrb;
-  wire                          wlast;
-  wire                          wvalid;
-  wire                          bready;
-  wire                          irq;
+  wire [    APB_DATA_W-1:0] prdata;
+  wire                      pready;
+  wire                      pslverr;
+  wire [      AXI_ID_W-1:0] awid;
+  wire [    AXI_ADDR_W-1:0] awaddr;
+  wire [               7:0] awlen;
+  wire [               2:0] awsize;
+  wire [               1:0] awburst;
+  wire                      awlock;
+  wire [               3:0] awcache;
+  wire [               2:0] awprot;
+  wire [               3:0] awqos;
+  wire                      awvalid;
+  wire [    AXI_DATA_W-1:0] wdata;
+  wire [    AXI_STRB_W-1:0] wstrb;
+  wire                      wlast;
+  wire                      wvalid;
+  wire                      bready;
+  wire                      irq;
 
   mbf_top u_dut (
       .i_clk          (clk),
@@ -180,9 +180,9 @@ module mbf_gate_tb;
   integer unknown_cycles;
   integer reports;
   integer first_known;
-  reg     reset_seen;
-  reg     checking;
-  reg     bad;
+  reg reset_seen;
+  reg checking;
+  reg bad;
 
   always #(PERIOD / 2.0) clk = ~clk;
 
@@ -195,8 +195,13 @@ module mbf_gate_tb;
     reset_seen     = 1'b0;
     checking       = 1'b0;
 
-    if (!$value$plusargs("STIM=%s", stim_path) || !$value$plusargs("EXPECT=%s", expect_path) ||
-        !$value$plusargs("COUNT=%s", count_path)) begin
+    if (!$value$plusargs(
+            "STIM=%s", stim_path
+        ) || !$value$plusargs(
+            "EXPECT=%s", expect_path
+        ) || !$value$plusargs(
+            "COUNT=%s", count_path
+        )) begin
       $display("FATAL mbf_gate_tb needs +STIM=, +EXPECT= and +COUNT=");
       $finish;
     end
