@@ -450,10 +450,10 @@ and never steps by more than one. The applied fraction is
 
    f = T32 - 32 ptr
 
-and o_frac is f held to [-32, 63]. A pair with f < -32 is marked under, which
-the DELAY check of the interface uses. On a tap line every pair takes
-ptr = n0 + k (modulo 2^16) and frac = 0. A token beat leaves pointers and
-fractions unchanged.
+and o_frac is f held to [-32, 63]. A pair with f < -32 or f > 63 is marked
+outside, which the DELAY check of the interface uses. On a tap line every
+pair takes ptr = n0 + k (modulo 2^16) and frac = 0. A token beat leaves
+pointers and fractions unchanged.
 
 4.7 Latency
 -----------
@@ -470,7 +470,8 @@ constants (two multipliers, one operation per cycle, eight more for the
 plane-wave terms run during the sweep), 64 geometry reads and a pipeline of
 18 cycles. The line table returns its data two cycles after a grant. With
 grants in the cycle of each request, o_setup_done pulses 120 cycles after the
-request was taken. Every cycle without a grant adds one cycle.
+request was taken, within the budget of 128 cycles. Every cycle without a
+grant adds one cycle.
 
 4.8 Accuracy and valid ranges
 -----------------------------

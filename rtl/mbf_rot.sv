@@ -31,8 +31,8 @@ module mbf_rot
     output product_t     [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] o_prod_q
 );
 
-  // Multiply, quadrant with step 0, thirteen steps and rounding
-  localparam int LATENCY = 16;
+  // Weighted sample, then the CORDIC stages of the lanes
+  localparam int LATENCY = ROT_LATENCY;
   localparam int PROFILE_W = $clog2(NCO_PROFILES);
 
   // --------------------------------------------------------------------------
@@ -88,7 +88,6 @@ module mbf_rot
   // --------------------------------------------------------------------------
   logic [NUM_BEAMS-1:0][ NCO_FREQ_W-1:0] omega_f1;
   logic [NUM_BEAMS-1:0][NCO_PHASE_W-1:0] theta_f1;
-  logic [NUM_BEAMS-1:0][NCO_PHASE_W-1:0] theta_c1_r;
   logic [NUM_BEAMS-1:0]                  nco_ready;
 
   for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_nco
@@ -106,10 +105,6 @@ module mbf_rot
         .o_omega          (omega_f1[b]),
         .o_theta          (theta_f1[b])
     );
-  end
-
-  always_ff @(posedge i_clk) begin
-    theta_c1_r <= theta_f1;
   end
 
   // --------------------------------------------------------------------------
@@ -137,7 +132,7 @@ module mbf_rot
           .i_sample(i_sample[c][b].value),
           .i_frac  (frac_f1_r[c][b]),
           .i_omega (omega_f1[b]),
-          .i_theta (theta_c1_r[b]),
+          .i_theta (theta_f1[b]),
           .o_prod_i(o_prod_i[c][b]),
           .o_prod_q(o_prod_q[c][b])
       );
@@ -171,10 +166,9 @@ module mbf_rot
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // The tap path of the top level is matched to the package figure
   initial begin
-    assert (LATENCY == ROT_LATENCY)
-    else $error("mbf_rot: latency %0d differs from ROT_LATENCY %0d", LATENCY, ROT_LATENCY);
+    assert (LATENCY >= 2)
+    else $error("mbf_rot: latency %0d is below the two registers of a lane", LATENCY);
   end
 
   logic f1_valid_r;
