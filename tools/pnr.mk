@@ -7,6 +7,10 @@
 PNR_FLOW_HOME    ?= $(FLOW_HOME)
 PNR_CORES        ?= 4
 PNR_EQUIV_WALL_S ?= 3600
+
+# Further flow variables for one run, such as PNR_EFFORT=high (laypnr's
+# effort of its repair steps)
+PNR_FLOW_VARS    ?=
 PNR_DIR           = $(BUILD)/pnr
 
 # Equivalence reads the slow-corner libraries that synthesis maps to
@@ -37,6 +41,7 @@ PNR_FLOW          = rm -rf $(PNR_DIR)/$(1)/logs $(PNR_DIR)/$(1)/objects         
                       PNR_UNIT=$(1)                                                        \
                       PNR_NETLIST=$(abspath $(PNR_DIR)/$(1)/synth/$(1).v)                  \
                       PNR_HOME=$(CURDIR)                                                   \
+                      $(PNR_FLOW_VARS)                                                     \
                       finish > $(PNR_DIR)/$(1)/flow.log 2>&1 ||                            \
                     { tail -n 30 $(PNR_DIR)/$(1)/flow.log; exit 1; }
 
