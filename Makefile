@@ -12,6 +12,10 @@ SEED        ?= 1
 JOBS        ?= $(shell nproc)
 PYTHON      ?= python3
 
+# Simulator settings of the test runner, random start state included
+RUN_TESTS    = SIM_CMD="$(SIM_CMD)" SIM_RANDOM_SEED="$(call SIM_RANDOM_SEED,{seed})" \
+               SIM_RANDOM_MODULE="$(call SIM_RANDOM_MODULE,{module})" $(PYTHON) dv/run_tests.py
+
 TOP          = mbf_top
 RTL_FULL     = rtl/mbf.f
 RTL_MIN      = rtl/mbf_min.f
@@ -45,7 +49,7 @@ lint-%:
 test: test-python
 	$(MAKE) -j$(JOBS) scenes
 	rm -rf $(BUILD)/test/cov
-	SIM_CMD="$(SIM_CMD)" $(PYTHON) dv/run_tests.py --build $(BUILD)/test \
+	$(RUN_TESTS) --build $(BUILD)/test \
 	  --seed $(SEED) --jobs $(JOBS) --timeout 1800 --coverage
 
 test-python:
@@ -56,16 +60,30 @@ test-python:
 # ----------------------------------------------------------------------------
 SCENES = linear_7m5_points convex_2m5_c1400_45deg phased_2m5_45deg_near \
          linear_7m5_plane_compound phased_2m5_diverging linear_7m5_overrange \
-         phased_3m5_accept
+         phased_3m5_accept \
+         release_drops_config release_drops_sequence release_drops_busy release_drops_adc \
+         release_drops_overrun release_drops_window release_drops_delay release_busy_group \
+         release_bursts_mid_1 release_bursts_mid_2 release_bursts_full_1 release_bursts_full_2 \
+         release_delay_steps release_last_token release_interval_scan \
+         release_short_lines
 SCENE_DIR = build/scenes
 
-scenes: $(SCENES:%=$(SCENE_DIR)/%/expect.txt) $(SCENE_DIR)/min_linear_7m5_points/expect.txt
+RANDOM_SEEDS = 1 2 3 4
+
+scenes: $(SCENES:%=$(SCENE_DIR)/%/expect.txt) $(SCENE_DIR)/min_linear_7m5_points/expect.txt \
+        $(RANDOM_SEEDS:%=$(SCENE_DIR)/random_%/summary.json)
 
 $(SCENE_DIR)/%/expect.txt: dv/tests/cases/%.json $(wildcard dv/model/*.py)
 	$(PYTHON) dv/model/mbf_gen.py $< --out $(@D)
 
+$(SCENE_DIR)/release_%/expect.txt: dv/tests/cases/release/%.json dv/tests/cases/release/base.json $(wildcard dv/model/*.py)
+	$(PYTHON) dv/model/mbf_gen.py $< --out $(@D)
+
 $(SCENE_DIR)/min_linear_7m5_points/expect.txt: dv/tests/cases/linear_7m5_points.json $(wildcard dv/model/*.py)
 	$(PYTHON) dv/model/mbf_gen.py $< --minimal --out $(@D)
+
+$(SCENE_DIR)/random_%/summary.json: $(wildcard dv/model/*.py)
+	$(PYTHON) dv/model/mbf_random.py --seed $* --out $(@D)
 
 # ----------------------------------------------------------------------------
 # Elaboration by the synthesis tool's design rules
@@ -79,7 +97,7 @@ elab-%:
 # Measurements
 # ----------------------------------------------------------------------------
 accuracy:
-	SIM_CMD="$(SIM_CMD)" $(PYTHON) dv/run_tests.py --build $(BUILD)/accuracy \
+	$(RUN_TESTS) --build $(BUILD)/accuracy \
 	  --seed $(SEED) --only '^delay_accuracy' --jobs $(JOBS)
 	@grep -h '^WORST' $(BUILD)/accuracy/*.log | sort -u
 
@@ -87,12 +105,13 @@ accuracy:
 # Throughput, latency and image quality
 # ----------------------------------------------------------------------------
 IMAGE_SCENES = linear_2m5_points linear_2m5_cyst linear_7m5_points linear_7m5_cyst \
-               linear_12m_points linear_12m_cyst
+               linear_12m_points linear_12m_cyst phased_2m5_points phased_2m5_45deg_points \
+               phased_2m5_cyst convex_2m5_points convex_2m5_cyst
 IMAGE_DIR    = $(abspath $(BUILD)/image)
 TOP_LIST     = dv/tb/top.f
 
 throughput latency:
-	SIM_CMD="$(SIM_CMD)" $(PYTHON) dv/run_tests.py --build $(BUILD)/$@ --seed $(SEED) \
+	$(RUN_TESTS) --build $(BUILD)/$@ --seed $(SEED) \
 	  --only '^top_$@' --jobs $(JOBS); status=$$?; \
 	  grep -h '^MEASURE' $(BUILD)/$@/*.sim.log; exit $$status
 
@@ -101,7 +120,8 @@ image: $(addprefix image-,$(IMAGE_SCENES))
 image-%:
 	@mkdir -p $(IMAGE_DIR)
 	cd dv/model && $(PYTHON) mbf_gen.py ../tests/cases/$*.json --out $(IMAGE_DIR)/$*
-	$(SIM_CMD) -f $(TOP_LIST) --top mbf_tb_top --seed $(SEED) +TEST=image_dump \
+	$(SIM_CMD) -f $(TOP_LIST) --top mbf_tb_top --seed $(SEED) $(call SIM_RANDOM,$(SEED),$(TOP)) \
+	  +TEST=image_dump \
 	  +SCENE=$(IMAGE_DIR)/$* > $(IMAGE_DIR)/$*/sim.log 2>&1; status=$$?; \
 	  grep -q '^PASS image_dump' $(IMAGE_DIR)/$*/sim.log && test $$status -eq 0 \
 	  || { tail -5 $(IMAGE_DIR)/$*/sim.log; exit 1; }

@@ -96,6 +96,30 @@ table and its position scaled to sample-distance units, then a done pulse.
 The aperture engine and the rotation unit keep the broadcast in shadow state
 and switch to it on the F0 beat that carries the new line's start marker.
 
+Each unit's share of a line switch (section 4.4 of the interface) is listed
+below. The shares overlap, so the switch costs the largest of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Unit
+     - Cycles lost at the switch
+   * - Delay engine
+     - None when the next setup is done before the last sample of the
+       previous line leaves the tracker. Otherwise the start beat reaches F0
+       at most 6 cycles after ``o_setup_done``.
+   * - Delay buffer
+     - The start beat is ready at most 8 cycles after the previous line's
+       last beat when its samples are already in the ring (section 3.5 of
+       the datapath).
+   * - Aperture engine
+     - Zones 0 and 1 are ready at most 15 cycles after ``o_setup_done``, with
+       the channels broadcast in channel order (section 5.6 of the
+       datapath).
+
+``mbf_top`` asserts the bound of 16 cycles on every switch.
+
 2.3 Line context store
 ----------------------
 
@@ -107,7 +131,30 @@ cause, BUSY run), the back-end settings written at setup, and the status
 collected on the way (first drop cause, flags, overrange count). Units report
 a drop or a flag as one event for the line's tag. The first drop cause stands.
 
-2.4 Back-end latency
+The sequencer fixes the group place of every line and token from word 0 of its
+entry, counts in the newest line's context the group places that a BUSY run
+takes, and hands the run of a line that the accumulator will absorb to the
+next line of its group. The accumulator and the sequencer judge "continues
+the group" by the same rule, so the run lands on the context that writes the
+group's descriptor without any transfer between tags.
+
+2.4 Sequencer decisions
+-----------------------
+
+The sequencer decides one trigger per cycle. Each decision reads word 0 of the
+entry after the walk position, where the walk goes unless the decision
+restarts it, and the next decision takes that word straight from the table
+output. The read address is computed from the walk position register alone,
+so no path runs from the table output back to the table address. The word of
+the walk position is held in a register while no trigger waits, and the word
+of the restart target is kept from the last decision made there while the
+sequencer reads in every cycle. The intake queue absorbs the cycle that a
+restart to another target costs and the two cycles of a new read after reset,
+a WALK_POS write or a register write to the walk entry. The path from the
+table output through the restart and mismatch checks and the configuration
+checks to the walk, queue and context registers is one cycle long.
+
+2.5 Back-end latency
 --------------------
 
 The latencies below are fixed. The tap path is delayed by the sum of the
@@ -260,8 +307,8 @@ o_setup_entry_valid       One cycle after the last line-table word, with o_setup
                           cycle with o_cfg_tag and o_cfg.
 o_setup_origin            Valid when o_setup_done pulses, and held until the next
                           o_setup_entry_valid.
-o_setup_elem_valid        64 pulses, one per channel, in the order of the geometry
-                          reads, with o_setup_channel, o_setup_elem and o_setup_pos.
+o_setup_elem_valid        64 pulses, one per channel, in channel order 0 to 63, with
+                          o_setup_channel, o_setup_elem and o_setup_pos.
 o_setup_done              One pulse after the last channel. o_next_valid rises in the
                           next cycle.
 ========================  =============================================================
@@ -280,23 +327,35 @@ sample, exactly.
 5.3 Delay error
 ---------------
 
-A pair whose unclamped fraction is below -1 sample (f < -32) is a delay error
-when i_active[c][b] is high in the cycle the sample is taken at F0
-(o_front_valid and i_advance). The first such sample of a line sends one
+A pair whose unclamped fraction lies outside the applied range, below -1
+sample (f < -32) or above 63/32 sample (f > 63), is a delay error when
+i_active[c][b] is high in the cycle the sample is taken at F0 (o_front_valid
+and i_advance). The first such sample of a line sends one
 o_event with cause DROP_DELAY, the line's tag, no flags and a zero overrange
 count, one cycle after that sample. No further event is sent for the line.
-The datapath continues with o_frac = -32 on the pair. Tap lines and token
-beats raise no delay error.
+The datapath continues with o_frac clamped to -32 or 63 on the pair. Tap
+lines and token beats raise no delay error.
 
 5.4 Saturation
 --------------
 
 o_frac is held at 63 when the pointer lags the delay by two samples or more,
-which a depth step that follows the fastest beam of the line never causes.
-The pointer is held at 0 for a negative delay and at 65535 above the pointer
-range. Neither case raises an event.
+which a depth step that follows the fastest beam of the line never causes,
+and at -32 when the delay falls more than one sample below the pointer. The
+pointer is held at 0 for a negative delay and at 65535 above the pointer
+range, and the fraction then leaves its range. Each of these is a delay error
+on an active pair (section 5.3) and is clamped silently only on a pair that
+is not active.
 
-5.5 Geometry scale
+5.5 Setup time
+--------------
+
+Setup is done (o_setup_done) at most 128 cycles after its request is taken,
+not counting the cycles in which o_lt_req or o_geo_req is high without its
+grant. With every read granted at once it takes 120 cycles (section 4.7 of the
+datapath). An assertion checks the bound on every setup.
+
+5.6 Geometry scale
 ------------------
 
 i_geo_scale is taken through a register, so a scale must be stable from one
@@ -308,15 +367,17 @@ cycle before the constants of a line are computed until o_setup_done.
 6.1 Groups
 ----------
 
-A line is a member of a compounding group when it is a beam line
-(``out_mode = OUT_BEAM``) with ``comp_members_minus_one = G - 1 > 0``. Its
-``comp_member`` gives its place ``m`` in the group. A group is open from its
-first member until its last member arrives or it is abandoned. A line continues
-the open group only when it is the expected next member: the same ``G``,
-``length`` and ``decim_minus_one`` as member 0, and ``m`` one above the previous
-member. Members other than the last produce no beats. Each of their tags is
-released on ``o_release_*`` once the next member has been accumulated, or when
-the group ends, so the group always holds one tag.
+The accumulator follows the group rules of the interface specification
+(section 6.6) on the context of each line or token, not on its settings, so
+tokens are placed like lines. ``ctx.place`` gives the place ``m`` in a group of
+``G`` with its length and decimation, and ``ctx.group_skip`` the places ``s``
+that BUSY rejects took after it. At the first beat of a line or token the
+accumulator decides its role once. A group is open from the item that opens
+it until an item closes it (``m + s = G - 1``) or it is broken off. Lines
+other than the closing one produce no beats, and tokens other than the
+closing one are absorbed. Each absorbed item's tag is held until the next item
+has been accumulated, or released when a token is absorbed in its place, so
+an open group always holds one tag.
 
 6.2 Outcomes
 ------------
@@ -330,28 +391,26 @@ A group ends in exactly one of the ways below. The drop is one
 
    * - Case
      - Outcome
-   * - All members in order, none dropped
-     - The last member's line carries the sums, with a ``compound_saturated``
-       event on its tag if any clamp occurred.
-   * - A member dropped upstream (``line_status.cause != DROP_NONE``), or a
-       drop token in a member's place
-     - The last member's line carries zero data and a COMPOUND drop on its tag,
-       sent when its first beat enters.
-   * - A token in the last member's place
+   * - A line closes an intact group
+     - The line carries the sums, with a ``compound_saturated`` event on its
+       tag if any clamp occurred.
+   * - A line closes a group that is broken (opened at ``m > 0``, a token or a
+       BUSY reject in a place, a member dropped upstream, or the closing line
+       itself dropped when its first beat enters)
+     - The line carries zero data and a COMPOUND drop on its tag, sent when
+       its first beat enters.
+   * - A token closes the group
      - The token passes, with a COMPOUND drop on its tag.
-   * - Another line arrives while the group is open (not the expected member,
-       a plain or tap line, or a different length)
+   * - An item arrives that does not continue the open group (no place, a
+       tap line, a different ``G``, length or decimation, or not the expected
+       place)
      - A drop token (start, last and token set) on the held tag is inserted one
-       cycle ahead of that line, with a COMPOUND drop on the held tag. The line
+       cycle ahead of that item, with a COMPOUND drop on the held tag. The item
        is then handled as if no group were open.
-   * - A member ``m > 0`` arrives with no open group
-     - It opens a group that is already dropped. If it is the last member, it
-       passes with zero data and a COMPOUND drop.
 
-A token that arrives while a group is open always counts as the expected member,
-because tokens carry no line settings. A token with no open group passes
-through. A drop of the last member that is already in its line status when its
-first beat enters also gives the COMPOUND event.
+A drop of the closing line that reaches its line status only after its first
+beat, and a drop by the DMA itself, are turned into COMPOUND by the DMA, which
+writes COMPOUND for any dropped line or token whose context holds a place.
 
 6.3 Event and release timing
 ----------------------------

@@ -5,7 +5,11 @@
 module mbf_dma_issue
   import mbf_pkg::*;
   import mbf_dma_pkg::*;
-(
+#(
+    parameter  int RECORDS   = mbf_dma_pkg::DMA_RECORDS,
+    localparam int REC_W     = $clog2(RECORDS),
+    localparam int REC_PTR_W = REC_W + 1
+) (
     input  logic                                              i_clk,
     input  logic                                              i_rst_n,
     // Descriptors use a few fields of the line's context and settings
@@ -153,7 +157,10 @@ module mbf_dma_issue
   assign snap_some     = snap_words_r != a_issued_r;
   assign a_req_ok      = a_state_r == A_DATA && !hold_r;
   assign a_ipd_req     = a_state_r == A_IPD && entry_free_r;
-  assign a_data_req    = a_req_ok && req_data_r;
+
+  // The snapshot learns of an error response two cycles late, so the error
+  // bit itself stops the next burst of the line
+  assign a_data_req    = a_req_ok && req_data_r && !i_rec_axi_error[a_index];
   assign a_discard_req = a_req_ok && req_discard_r;
 
   always_ff @(posedge i_clk) begin
@@ -257,6 +264,11 @@ module mbf_dma_issue
       f_cause = f_local_cause;
     end
 
+    // A token or a drop in a compounding group's place drops the group
+    if (f_ctx.place.valid && (f_cause != DROP_NONE)) begin
+      f_cause = DROP_COMPOUND;
+    end
+
     f_final_desc                 = '0;
     f_final_desc.seq             = f_pos_r.seq;
     f_final_desc.timestamp       = f_ctx.timestamp;
@@ -265,8 +277,12 @@ module mbf_dma_issue
     f_final_desc.overrange_count = f_status.overrange_count;
     f_final_desc.flags           = f_status.flags;
     f_final_desc.cause           = f_cause;
+    // A token in a group's place counts the places the group reached
     if (i_rec_token[f_index]) begin
       f_final_desc.state = DESC_DROPPED;
+      if (f_ctx.place.valid) begin
+        f_final_desc.members_minus_one = f_ctx.place.member + f_ctx.group_skip;
+      end
     end else begin
       f_final_desc.state             = (f_cause == DROP_NONE) ? DESC_COMPLETE : DESC_DROPPED;
       f_final_desc.members_minus_one = f_cfg.comp_members_minus_one;

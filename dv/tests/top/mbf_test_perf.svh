@@ -13,6 +13,14 @@ localparam int PERF_SWITCH_CYCLES = 16;
 localparam int PERF_ZONE_SAMPLES = 16;
 localparam real PERF_BEAM_SPACING = 0.15e-3;
 
+// Longest line of the specification: 2 mm to 300 mm at 1,400 m/s, the lowest
+// sound speed, with a depth step of one half
+localparam real PERF_SLOW_SOUND_SPEED = 1400.0;
+localparam real PERF_MIN_DEPTH = 2.0e-3;
+localparam real PERF_MAX_DEPTH = 300.0e-3;
+localparam real PERF_SOURCE_DEPTH = 10.0e-3;
+localparam real PERF_DIVERGING_SPACING = 0.05e-3;
+
 // ----------------------------------------------------------------------------
 // Port monitors
 // ----------------------------------------------------------------------------
@@ -83,8 +91,13 @@ function automatic longint perf_last_offset(line_entry_t entry);
 
     case (entry.tx_model)
       TX_FOCUSED: transmit = depth;
-      TX_PLANE:   transmit = focus_x * tx_x + focus_z * tx_z;
-      default:    $fatal(1, "perf_last_offset: transmit model %s", entry.tx_model.name());
+      TX_PLANE: transmit = focus_x * tx_x + focus_z * tx_z;
+      TX_DIVERGING: begin
+        real source_x = perf_coord(entry.tx_source.x);
+        real source_z = perf_coord(entry.tx_source.z);
+        transmit = $sqrt((focus_x - source_x) ** 2 + (focus_z - source_z) ** 2);
+      end
+      default: $fatal(1, "perf_last_offset: transmit model %s", entry.tx_model.name());
     endcase
 
     for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -139,6 +152,26 @@ function automatic line_entry_t perf_plane_entry(tx_desc_t desc, real degrees);
   return entry;
 endfunction
 
+// Diverging-wave line over the whole depth range, from a virtual source on
+// the array axis behind the face. Time zero is the wave crossing the face
+// centre, and the depth step is one half because the wave runs along the
+// beams at depth. The beams are closer than on focused lines because the
+// transmit time differs between them near the face, and at 0.15 mm a line
+// steered by 20 degrees leaves the window (WINDOW drop in the bit-true model).
+function automatic line_entry_t perf_diverging_entry(tx_desc_t desc, real degrees);
+  real unit = sample_distance_m(sound_speed);
+  int start = $rtoi(2.0 * PERF_MIN_DEPTH / unit + 0.5);
+  int last = $rtoi($floor(2.0 * PERF_MAX_DEPTH / unit));
+  line_entry_t entry = perf_steered(
+      focused_entry(desc, NUM_BEAMS, last - start + 1, 2, start, PERF_DIVERGING_SPACING), degrees
+  );
+  entry.tx_model = TX_DIVERGING;
+  entry.tx_source.x = metres_to_coord(0.0);
+  entry.tx_source.z = metres_to_coord(-PERF_SOURCE_DEPTH);
+  entry.tx_offset = tx_offset_t'($rtoi(-PERF_SOURCE_DEPTH / unit * 256.0 - 0.5));
+  return entry;
+endfunction
+
 // ----------------------------------------------------------------------------
 // Ring and bus set-up
 // ----------------------------------------------------------------------------
@@ -147,6 +180,15 @@ task automatic perf_ring(int samples, int count);
   slot_stride = (bytes + 32'hFF) & ~32'hFF;
   slot_count  = count;
 endtask
+
+// Slot size in samples for the longest of a set of lines
+function automatic int perf_slot_samples(line_entry_t lines[$]);
+  int samples = PERF_SHORT_LENGTH;
+  foreach (lines[n]) begin
+    if (entry_samples(lines[n]) > samples) samples = entry_samples(lines[n]);
+  end
+  return samples;
+endfunction
 
 task automatic perf_bus();
   u_axi.response_latency  = PERF_RESPONSE_LATENCY;
@@ -283,7 +325,7 @@ task automatic perf_run_latency(string kind, line_entry_t lines[$], int repeats)
   line_entry_t fired  [$];
   longint      sample;
   int          worst;
-  perf_ring(PERF_SHORT_LENGTH, 16);
+  perf_ring(perf_slot_samples(lines), 16);
   perf_bus();
   bring_up(lines, lines.size());
   perf_start();
@@ -333,6 +375,22 @@ task automatic test_latency_plane();
     lines.push_back(perf_plane_entry(tx_desc_t'(1 + a), angles[a]));
     perf_run_latency($sformatf("plane_%0d", $rtoi(angles[a])), lines, 3);
   end
+endtask
+
+// Diverging-wave lines of the longest length, straight down and steered by
+// 20 degrees, one test each so each prints its own figure
+task automatic test_latency_diverging();
+  real angles[2] = '{0.0, 20.0};
+  real saved_speed = sound_speed;
+  sound_speed = PERF_SLOW_SOUND_SPEED;
+  foreach (angles[a]) begin
+    line_entry_t lines[$];
+    lines.push_back(perf_diverging_entry(tx_desc_t'(1 + a), angles[a]));
+    $display("latency: diverging line of %0d samples from sample %0d, %0.0f degrees",
+             lines[0].length, lines[0].start_sample, angles[a]);
+    perf_run_latency($sformatf("diverging_%0d", $rtoi(angles[a])), lines, 2);
+  end
+  sound_speed = saved_speed;
 endtask
 
 // ----------------------------------------------------------------------------
@@ -443,10 +501,11 @@ endtask
 task automatic run_perf_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "throughput":    test_throughput();
-    "latency":       test_latency();
-    "latency_plane": test_latency_plane();
-    "image_dump":    test_image_dump();
-    default:         found = 1'b0;
+    "throughput":        test_throughput();
+    "latency":           test_latency();
+    "latency_plane":     test_latency_plane();
+    "latency_diverging": test_latency_diverging();
+    "image_dump":        test_image_dump();
+    default:             found = 1'b0;
   endcase
 endtask

@@ -463,10 +463,41 @@ module tb_delay #(
   int setup_longest = 0;
   logic [NUM_CHANNELS-1:0] channels_seen;
 
+  // The preload port is high exactly from a line's setup done until its start
+  // is taken, and never for a token
+  int preload_ts;
+  int setup_ts;
+  bit preload_open = 1'b0;
+  int preload_checked = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      preload_open = 1'b0;
+    end else begin
+      if (next_valid != (preload_open || setup_done)
+          || (next_valid && next_ts != timestamp_t'(setup_done ? setup_ts : preload_ts))) begin
+        $error("preload valid %0b timestamp %0d, expected %0b for timestamp %0d", next_valid,
+               next_ts, preload_open || setup_done, setup_done ? setup_ts : preload_ts);
+        errors++;
+      end
+      if (next_valid) begin
+        preload_checked++;
+      end
+      if (setup_done) begin
+        preload_ts   = setup_ts;
+        preload_open = 1'b1;
+      end
+      if (front_valid && advance && front_marker.start && !front_marker.token) begin
+        preload_open = 1'b0;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (setup_entry_valid) begin
         while (lines[setup_line].token) setup_line++;
+        setup_ts      = lines[setup_line].ts;
         channels_seen = '0;
         if (setup_tag != line_tag_t'(lines[setup_line].tag)
             || setup_entry.start_sample != 16'(lines[setup_line].start)
@@ -624,15 +655,24 @@ module tb_delay #(
     if (diff < -1.0 + 1.0 / 32.0 && $signed(frac[c][b]) == -32) begin
       return;
     end
-    // A pointer that lags holds the fraction at its top
+    // A pointer that lags holds the fraction at its top, which is a delay
+    // error on an active pair
     if (diff > 63.0 / 32.0 + 1.0 / 32.0) begin
       if ($signed(frac[c][b]) != 63) begin
         $error("line %0d k %0d pair %0d/%0d fraction %0d not held at 63", id, k, c, b, int'($signed
                (frac[c][b])));
         errors++;
       end
+      if (is_active) begin
+        event_expected[id] = 1'b1;
+        event_allowed[id]  = 1'b1;
+        beat_definite      = 1'b1;
+      end
       lagged++;
       return;
+    end
+    if (diff > 63.0 / 32.0 - 1.0 / 32.0 && is_active) begin
+      event_allowed[id] = 1'b1;
     end
     if (diff > 63.0 / 32.0 - 1.0 / 32.0 && $signed(frac[c][b]) == 63) begin
       return;
@@ -807,6 +847,24 @@ module tb_delay #(
     add_line("diverging", 0, 2, 64, 3.0e-3, SAMPLES, 10.0 * deg, 0.5 * deg, 0.0, 0.0, 0.0, 0.0,
              -10.0e-3);
 
+    // Plane wave tilted 40 degrees with its beams steered along it, which
+    // takes a depth step of 1/2, and the same line with the step of a 40-degree
+    // tilt under beams straight down
+    add_line("plane40", 0, 1, 64, 5.0e-3, 400, 40.0 * deg, 0.5 * deg, 0.0, 0.0, 0.0, 40.0 * deg,
+             0.0);
+    step_override = $rtoi(16384.0 / (1.0 + $cos(40.0 * deg)) + 0.5);
+    add_line("plane40_wrong_step", 0, 1, 64, 5.0e-3, 400, 40.0 * deg, 0.5 * deg, 0.0, 0.0, 0.0,
+             40.0 * deg, 0.0);
+    add_token(0);
+
+    // Diverging wave from a source on the beam axis, with a step of 1/2 and of 0.6
+    step_override = 0;
+    add_line("diverging_axis", 0, 2, 64, 5.0e-3, 400, 0.0, 0.5 * deg, 0.0, 0.0, 0.0, 0.0, -10.0e-3);
+    step_override = 9830;
+    add_line("diverging_wrong_step", 0, 2, 64, 5.0e-3, 400, 0.0, 0.5 * deg, 0.0, 0.0, 0.0, 0.0,
+             -10.0e-3);
+    step_override = 0;
+
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     run_lines();
@@ -884,6 +942,24 @@ module tb_delay #(
         $error("steep plane-wave line %0d raised no delay error", i);
         errors++;
       end
+    end
+    for (int i = 0; i < line_count; i++) begin
+      if ((lines[i].name == "plane40_wrong_step" || lines[i].name == "diverging_wrong_step"
+           || lines[i].name == "lag") && event_count[i] != 1) begin
+        $error("line %0d (%s) with too large a depth step raised %0d delay errors", i,
+               lines[i].name, event_count[i]);
+        errors++;
+      end
+      if ((lines[i].name == "plane40" || lines[i].name == "diverging_axis")
+          && event_count[i] != 0) begin
+        $error("line %0d (%s) with its own depth step raised %0d delay errors", i, lines[i].name,
+               event_count[i]);
+        errors++;
+      end
+    end
+    if (preload_checked == 0) begin
+      $error("the preload port was never checked");
+      errors++;
     end
     foreach (worst[name]) begin
       $display("WORST %s %0.6f", name, worst[name]);

@@ -143,48 +143,48 @@ module tb_dma;
 
   // Expected lines, in the order they are sent
   int             line_count;
-  int             line_kind       [MAX_LINES];
-  int             line_tag        [MAX_LINES];
-  int             line_beams      [MAX_LINES];
-  int             line_samples    [MAX_LINES];
-  int             line_lanes      [MAX_LINES];
-  int             line_lane_base  [MAX_LINES];
-  int             line_rate       [MAX_LINES];
-  int             line_desc       [MAX_LINES];
-  int             line_up_cause   [MAX_LINES];
-  int             line_up_at      [MAX_LINES];
-  int             line_tok_cause  [MAX_LINES];
-  int             line_index      [MAX_LINES];
-  int             line_ts         [MAX_LINES];
-  int             line_members    [MAX_LINES];
-  int             line_flags      [MAX_LINES];
-  int             line_ovr        [MAX_LINES];
-  int             line_rejects    [MAX_LINES];
-  int             line_rej_ts     [MAX_LINES];
-  int             line_rej_index  [MAX_LINES];
-  bit             line_axi_error  [MAX_LINES];
-  bit             line_may_ovf    [MAX_LINES];
-  int             line_event      [MAX_LINES];
-  int             line_bursts     [MAX_LINES];
-  bit             line_released   [MAX_LINES];
-  longint         line_last_beat  [MAX_LINES];
-  longint         line_last_write [MAX_LINES];
-  logic   [ 31:0] lane_store      [        $];
+  int             line_kind        [MAX_LINES];
+  int             line_tag         [MAX_LINES];
+  int             line_beams       [MAX_LINES];
+  int             line_samples     [MAX_LINES];
+  int             line_lanes       [MAX_LINES];
+  int             line_lane_base   [MAX_LINES];
+  int             line_rate        [MAX_LINES];
+  int             line_desc        [MAX_LINES];
+  int             line_up_cause    [MAX_LINES];
+  int             line_up_at       [MAX_LINES];
+  int             line_tok_cause   [MAX_LINES];
+  int             line_index       [MAX_LINES];
+  int             line_ts          [MAX_LINES];
+  int             line_members     [MAX_LINES];
+  int             line_flags       [MAX_LINES];
+  int             line_ovr         [MAX_LINES];
+  int             line_rejects     [MAX_LINES];
+  int             line_rej_ts      [MAX_LINES];
+  int             line_rej_index   [MAX_LINES];
+  bit             line_axi_error   [MAX_LINES];
+  bit             line_may_ovf     [MAX_LINES];
+  int             line_event       [MAX_LINES];
+  int             line_bursts      [MAX_LINES];
+  bit             line_released    [MAX_LINES];
+  longint         line_last_beat   [MAX_LINES];
+  longint         line_last_write  [MAX_LINES];
+  logic   [ 31:0] lane_store       [        $];
 
   // Expected descriptors by number
   int             desc_count;
-  int             desc_line       [ MAX_DESC];
-  bit             desc_busy       [ MAX_DESC];
-  bit             desc_ipd_seen   [ MAX_DESC];
-  bit             desc_final_seen [ MAX_DESC];
-  int             desc_cause_seen [ MAX_DESC];
+  int             desc_line        [ MAX_DESC];
+  bit             desc_busy        [ MAX_DESC];
+  bit             desc_ipd_seen    [ MAX_DESC];
+  bit             desc_final_seen  [ MAX_DESC];
+  int             desc_cause_seen  [ MAX_DESC];
   int             next_final;
   int             next_ipd;
 
   // Error injection by descriptor number
-  bit             err_ipd         [int];
-  bit             err_final       [int];
-  int             err_data        [int];
+  bit             err_ipd          [int];
+  bit             err_final        [int];
+  int             err_data         [int];
 
   // Outcome counters
   int             overflow_drops;
@@ -192,22 +192,30 @@ module tb_dma;
   int             overflow_events;
 
   // Tags
-  bit             tag_busy        [LINE_TAGS];
-  int             tag_line        [LINE_TAGS];
+  bit             tag_busy         [LINE_TAGS];
+  int             tag_line         [LINE_TAGS];
   int             seq_ctx;
 
   // Expected descriptor events
-  logic   [  8:0] desc_event_queue[        $];
+  logic   [  8:0] desc_event_queue [        $];
 
   // ==========================================================================
   // AXI slave memory
   // ==========================================================================
-  logic   [127:0] mem             [longint];
+  logic   [127:0] mem              [longint];
   int             aw_low_pct;
   int             w_low_pct;
   int             resp_latency;
   int             resp_jitter;
   bit             stall;
+  bit             hold_b;
+  int             open_peak;
+  int             full_cycles;
+  int             aw_at_full;
+  int             aw_after_release;
+  longint         release_cycle;
+  longint         lanes_sent;
+  longint         words_written;
 
   typedef struct {
     longint addr;
@@ -217,11 +225,18 @@ module tb_dma;
   typedef struct {
     longint ready_at;
     logic [1:0] resp;
+    int line;
   } b_t;
 
-  aw_t            aw_queue    [$];
-  logic   [128:0] w_queue     [$];
-  b_t             b_queue     [$];
+  // Error responses on line data, and the first cycle of each address
+  longint         line_error_at[MAX_LINES];
+  int             write_line;
+  longint         aw_first;
+  bit             aw_pending;
+
+  aw_t            aw_queue     [        $];
+  logic   [128:0] w_queue      [        $];
+  b_t             b_queue      [        $];
   longint         last_b_time;
   int             open_writes;
 
@@ -436,6 +451,7 @@ module tb_dma;
     longint addr = aw.addr;
     bit     error = 1'b0;
     resp = 2'b00;
+    write_line = -1;
     if (addr % 16 != 0) fail($sformatf("unaligned address %h", addr));
 
     if (addr >= desc_base() && addr < desc_base() + 16 * slot_count()) begin
@@ -483,6 +499,7 @@ module tb_dma;
         return;
       end
       line = desc_line[seq];
+      write_line = line;
       if (in_slot + 16 * (aw.len + 1) > slot_stride())
         fail($sformatf("burst at %h passes its slot", addr));
       if (in_slot + 16 * (aw.len + 1) > 16 * line_words(line)) begin
@@ -495,6 +512,7 @@ module tb_dma;
       end
       if (err_data.exists(seq) && err_data[seq] == line_bursts[line]) error = 1'b1;
       if (in_slot + 16 * (aw.len + 1) == 16 * line_words(line)) line_last_write[line] = cycle;
+      words_written += aw.len + 1;
       line_bursts[line]++;
     end
 
@@ -507,16 +525,46 @@ module tb_dma;
     end
   endtask
 
+  // An address loaded after a data error response of its line must not be
+  // a burst of that line. One loaded in the cycle after is granted with it.
+  task automatic check_data_after_error(longint addr);
+    longint offset = addr - ring_base();
+    longint slot;
+    logic [127:0] desc;
+    int seq;
+    if (addr >= desc_base() && addr < desc_base() + 16 * slot_count()) return;
+    if (offset < 0) return;
+    slot = offset / slot_stride();
+    if (slot >= slot_count()) return;
+    desc = mem_read(desc_base() + 16 * slot);
+    seq  = field(desc, D_SEQ, 32);
+    if (field(desc, D_STATE, 2) != ST_IN_PROGRESS || seq >= desc_count) return;
+    if (line_error_at[desc_line[seq]] >= 0 && aw_first > line_error_at[desc_line[seq]] + 1) begin
+      fail($sformatf("line %0d burst at %h issued after its error response", desc_line[seq], addr));
+    end
+  endtask
+
   initial begin
-    awready = 1'b0;
-    wready  = 1'b0;
-    bvalid  = 1'b0;
-    bresp   = 2'b00;
-    bid     = '0;
+    aw_pending       = 1'b0;
+    aw_first         = 0;
+    hold_b           = 1'b0;
+    open_peak        = 0;
+    full_cycles      = 0;
+    aw_at_full       = 0;
+    aw_after_release = 0;
+    release_cycle    = 0;
+    lanes_sent       = 0;
+    words_written    = 0;
+    awready          = 1'b0;
+    wready           = 1'b0;
+    bvalid           = 1'b0;
+    bresp            = 2'b00;
+    bid              = '0;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      aw_pending = 1'b0;
       aw_queue.delete();
       w_queue.delete();
       b_queue.delete();
@@ -526,6 +574,14 @@ module tb_dma;
       bvalid  <= 1'b0;
     end else begin
       // Handshakes of this edge
+      if (awvalid && !aw_pending) aw_first = cycle;
+      if (bvalid && bready && bresp[1] && b_queue.size() != 0 && b_queue[0].line >= 0) begin
+        if (line_error_at[b_queue[0].line] < 0) line_error_at[b_queue[0].line] = cycle;
+      end
+      if (awvalid && awready) begin
+        check_data_after_error(longint'(awaddr));
+      end
+      aw_pending = awvalid && !awready;
       if (awvalid && awready) begin
         aw_t aw;
         if (awsize != 3'd4 || awburst != 2'b01 || awid != '0 || awlock || awcache != 4'b0010 ||
@@ -536,8 +592,13 @@ module tb_dma;
         aw.addr = longint'(awaddr);
         aw.len  = int'(awlen);
         aw_queue.push_back(aw);
+        if (open_writes == AXI_MAX_OUTSTANDING) aw_at_full++;
+        if (hold_b == 1'b0 && release_cycle != 0 && aw_after_release == 0) begin
+          aw_after_release = 1;
+        end
         open_writes++;
         if (open_writes > AXI_MAX_OUTSTANDING) fail("more than eight writes outstanding");
+        if (open_writes > open_peak) open_peak = open_writes;
       end
       if (wvalid && wready) begin
         if (wstrb != '1) fail("partial write strobes");
@@ -568,11 +629,14 @@ module tb_dma;
         if (b.ready_at < last_b_time) b.ready_at = last_b_time;
         last_b_time = b.ready_at;
         b.resp = resp;
+        b.line = write_line;
         b_queue.push_back(b);
       end
 
+      if (open_writes == AXI_MAX_OUTSTANDING) full_cycles++;
+
       // Next cycle's outputs
-      if (b_queue.size() != 0 && b_queue[0].ready_at <= cycle) begin
+      if (!hold_b && b_queue.size() != 0 && b_queue[0].ready_at <= cycle) begin
         bvalid <= 1'b1;
         bresp  <= b_queue[0].resp;
       end else begin
@@ -727,6 +791,7 @@ module tb_dma;
     line_event[line]      = 0;
     line_bursts[line]     = 0;
     line_released[line]   = 1'b0;
+    line_error_at[line]   = -1;
     line_desc[line]       = desc_count;
     line_lane_base[line]  = lane_store.size();
     desc_line[desc_count] = line;
@@ -810,6 +875,7 @@ module tb_dma;
       end
       @(negedge clk);
       idle_streams();
+      lanes_sent += line_lanes[line];
       if (k == line_samples[line] - 1) line_last_beat[line] = cycle;
       repeat (line_rate[line] - 1) @(negedge clk);
     end
@@ -1110,6 +1176,71 @@ module tb_dma;
     if (worst > LATENCY_LIMIT) fail($sformatf("latency %0d cycles", worst));
   endtask
 
+  // Responses held back: eight transactions go out, the ninth waits until a
+  // response returns, and data and descriptors stay in order
+  task automatic scenario_outstanding();
+    int line;
+    int first_line;
+    do_reset();
+    set_ring(4, 8192);
+    resp_latency = 2;
+    resp_jitter  = 0;
+    aw_low_pct   = 0;
+    w_low_pct    = 0;
+    stall        = 1'b0;
+    for (int round = 0; round < 3; round++) begin
+      open_peak        = 0;
+      lanes_sent       = 0;
+      words_written    = 0;
+      full_cycles      = 0;
+      aw_at_full       = 0;
+      aw_after_release = 0;
+      release_cycle    = 0;
+      hold_b           = 1'b0;
+      fork
+        begin
+          for (int n = 0; n < 3; n++) begin
+            plan_line((n == 1) ? KIND_TAP : KIND_BEAM, 4, 160 + 40 * round, 2, 0, 0, line);
+            if (n == 0) first_line = line;
+            send_line(line);
+          end
+        end
+        begin
+          // The in-progress descriptor is acknowledged, then responses are
+          // held until eight writes are out and more data is buffered
+          int waited = 0;
+          while (line_count == 0 || line_bursts[first_line] == 0) @(negedge clk);
+          hold_b = 1'b1;
+          while ((open_writes < AXI_MAX_OUTSTANDING || full_cycles < 150) && waited < 5000) begin
+            @(negedge clk);
+            waited++;
+          end
+          if (open_writes != AXI_MAX_OUTSTANDING) begin
+            fail($sformatf("outstanding: %0d writes outstanding with responses held", open_writes));
+          end
+          // A whole burst is buffered behind the eight, so the ninth waited
+          if (lanes_sent / 4 - words_written < AXI_BURST_BEATS) begin
+            fail($sformatf("outstanding: only %0d words waiting", lanes_sent / 4 - words_written));
+          end
+          $display("outstanding: %0d words buffered behind eight writes",
+                   lanes_sent / 4 - words_written);
+          release_cycle = cycle;
+          hold_b = 1'b0;
+        end
+      join
+      wait_drained("outstanding");
+      if (open_peak != AXI_MAX_OUTSTANDING || full_cycles < 150) begin
+        fail($sformatf("outstanding: peak %0d, %0d cycles at eight", open_peak, full_cycles));
+      end
+      if (aw_at_full != 0) fail("outstanding: a ninth address was accepted");
+      if (aw_after_release == 0) fail("outstanding: no address after the responses returned");
+      if (complete_lines != line_count) fail("outstanding: lines dropped");
+      $display(
+          "outstanding: round %0d, %0d cycles with eight writes outstanding, %0d lines complete",
+          round, full_cycles, complete_lines);
+    end
+  endtask
+
   // Reset in the middle of a line, then normal traffic
   task automatic scenario_reset();
     int line;
@@ -1169,6 +1300,8 @@ module tb_dma;
     scenario_throughput();
     test_name = "dma_latency";
     scenario_latency();
+    test_name = "dma_outstanding";
+    scenario_outstanding();
     test_name = "dma_reset";
     scenario_reset();
 
