@@ -42,6 +42,7 @@ export PLACE_DENSITY     ?= 0.60
 export IO_PLACER_H        = Metal3 Metal5
 export IO_PLACER_V        = Metal2 Metal4
 PNR_UTILIZATION_mbf_sum   = 25
+PNR_UTILIZATION_mbf_comp  = 35
 export MACRO_PLACE_HALO   = 20 20
 export PDN_TCL            = $(PNR_HOME)/pnr/pdn.tcl
 
