@@ -46,12 +46,25 @@ module mbf_delay_setup
   localparam int SCALED_W = CODE_W + SCALE_W + 1;
   localparam int SQ_W = 2 * POS_W;
   localparam int DOT_W = POS_W + SVEC_W;
-  localparam int QFULL_W = SQ_W + 1;
+  localparam int SUM_LATENCY = 2;
 
-  // Slot pipeline: scale (2), difference (1), products (2), sums (1),
+  // Squared distance sum, split at the middle
+  localparam int Q_SHIFT = 2 * POS_FRAC - Q_FRAC;
+  localparam int QFULL_W = SQ_W + 1;
+  localparam int QSUM_LO_W = SQ_W / 2;
+  localparam int QSUM_HI_W = QFULL_W - QSUM_LO_W;
+  localparam int QSAT_LSB = Q0_W + Q_SHIFT - QSUM_LO_W;
+
+  // Dot product sum, only its bits up to the top of the difference count
+  localparam int DOT_SHIFT = POS_FRAC + SVEC_FRAC - Q_FRAC;
+  localparam int DSUM_W = DOT_SHIFT + DIFF_W - 1;
+  localparam int DSUM_LO_W = DSUM_W / 2;
+  localparam int DSUM_HI_W = DSUM_W - DSUM_LO_W;
+
+  // Slot pipeline: scale (2), difference (1), products (2), sums (2),
   // root (8), fraction (3), total (1)
   localparam int DIFF_STAGE = SCALE_LATENCY + 1;
-  localparam int SUM_STAGE = DIFF_STAGE + MUL_LATENCY + 1;
+  localparam int SUM_STAGE = DIFF_STAGE + MUL_LATENCY + SUM_LATENCY;
   localparam int ROOT_STAGE = SUM_STAGE + ROOT_STAGES;
   localparam int FRAC_STAGE = ROOT_STAGE + DIV_STAGES;
   localparam int LAST_STAGE = FRAC_STAGE;
@@ -146,8 +159,20 @@ module mbf_delay_setup
     logic signed [SQ_W-1:0] sq_z;
     logic signed [DOT_W-1:0] dot_x;
     logic signed [DOT_W-1:0] dot_z;
-    logic [QFULL_W-1:0] q_full;
-    logic signed [DOT_W:0] dot_round;
+    logic [QSUM_LO_W:0] q_lo;
+    logic [1:0][QSUM_HI_W-1:0] q_hi;
+    logic [QSUM_LO_W:0] q_lo_r;
+    logic [1:0][QSUM_HI_W-1:0] q_hi_r;
+    logic [1:0] q_sat_r;
+    logic [DSUM_W-1:0] dot_term;
+    logic [DSUM_W-1:0] dot_save_sum;
+    logic [DSUM_W-1:0] dot_save_carry;
+    logic [DSUM_LO_W:0] d_lo;
+    logic [1:0][DSUM_HI_W-1:0] d_hi;
+    logic [DSUM_LO_W:0] d_lo_r;
+    logic [1:0][DSUM_HI_W-1:0] d_hi_r;
+    logic [DSUM_W-1:0] dot_sum;
+    logic cq_low_r;
     logic [Q0_W-1:0] q0_r;
     diff_t diff0_r;
     logic [ROOT_STAGES-1:0][Q_FRAC-1:0] q_frac_r;
@@ -211,20 +236,53 @@ module mbf_delay_setup
         .o_p  (dot_z)
     );
 
-    // Q0 rounded to 2^-24, saturated to 32 integer bits
-    assign q_full = (QFULL_W'(unsigned'(sq_x)) + QFULL_W'(unsigned'(sq_z))
-                     + QFULL_W'(1 << (2 * POS_FRAC - Q_FRAC - 1))) >> (2 * POS_FRAC - Q_FRAC);
-    assign dot_round = ((DOT_W + 1)'(dot_x) + (DOT_W + 1)'(dot_z)
-                        + (DOT_W + 1)'(1 << (POS_FRAC + SVEC_FRAC - Q_FRAC - 1)))
-                       >>> (POS_FRAC + SVEC_FRAC - Q_FRAC);
+    // Q0 rounded to 2^-24, saturated to 32 integer bits. The sum is split
+    // in two carry chains with the upper half formed for both carries and
+    // tested for saturation, and the lower carry selects in the next cycle.
+    assign q_lo = (QSUM_LO_W + 1)'(sq_x[QSUM_LO_W-1:0]) + (QSUM_LO_W + 1)'(sq_z[QSUM_LO_W-1:0])
+                  + (QSUM_LO_W + 1)'(1 << (Q_SHIFT - 1));
+    assign q_hi[0] = QSUM_HI_W'(sq_x[SQ_W-1:QSUM_LO_W]) + QSUM_HI_W'(sq_z[SQ_W-1:QSUM_LO_W]);
+    assign q_hi[1] = QSUM_HI_W'(sq_x[SQ_W-1:QSUM_LO_W]) + QSUM_HI_W'(sq_z[SQ_W-1:QSUM_LO_W])
+                     + QSUM_HI_W'(1);
 
     always_ff @(posedge i_clk) begin
-      if (q_full >= QFULL_W'({1'b1, {Q0_W{1'b0}}})) begin
+      q_lo_r  <= q_lo;
+      q_hi_r  <= q_hi;
+      q_sat_r <= {|q_hi[1][QSUM_HI_W-1:QSAT_LSB], |q_hi[0][QSUM_HI_W-1:QSAT_LSB]};
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (q_sat_r[q_lo_r[QSUM_LO_W]]) begin
         q0_r <= '1;
       end else begin
-        q0_r <= Q0_W'(q_full);
+        q0_r <= {q_hi_r[q_lo_r[QSUM_LO_W]][QSAT_LSB-1:0], q_lo_r[QSUM_LO_W-1:Q_SHIFT]};
       end
-      diff0_r <= diff_t'(dot_round <<< 1) + diff_t'({1'b0, i_cq[b]});
+    end
+
+    // First difference, twice the rounded dot product plus the curvature.
+    // The upper bits of the curvature are added above the rounding point,
+    // so the three terms share one carry-save level and one split chain.
+    assign dot_term = DSUM_W'({i_cq[b][CQ_W-1:1], 1'b1, (DOT_SHIFT - 1)'(0)});
+    assign dot_save_sum = DSUM_W'(dot_x) ^ DSUM_W'(dot_z) ^ dot_term;
+    assign dot_save_carry = ((DSUM_W'(dot_x) & DSUM_W'(dot_z)) | (DSUM_W'(dot_x) & dot_term)
+                             | (DSUM_W'(dot_z) & dot_term)) << 1;
+
+    assign d_lo = (DSUM_LO_W + 1)'(dot_save_sum[DSUM_LO_W-1:0])
+                  + (DSUM_LO_W + 1)'(dot_save_carry[DSUM_LO_W-1:0]);
+    assign d_hi[0] = dot_save_sum[DSUM_W-1:DSUM_LO_W] + dot_save_carry[DSUM_W-1:DSUM_LO_W];
+    assign d_hi[1] = dot_save_sum[DSUM_W-1:DSUM_LO_W] + dot_save_carry[DSUM_W-1:DSUM_LO_W]
+                     + DSUM_HI_W'(1);
+
+    always_ff @(posedge i_clk) begin
+      d_lo_r   <= d_lo;
+      d_hi_r   <= d_hi;
+      cq_low_r <= i_cq[b][0];
+    end
+
+    assign dot_sum = {d_hi_r[d_lo_r[DSUM_LO_W]], d_lo_r[DSUM_LO_W-1:0]};
+
+    always_ff @(posedge i_clk) begin
+      diff0_r <= {dot_sum[DSUM_W-1:DOT_SHIFT], cq_low_r};
     end
 
     // Integer root and residual
