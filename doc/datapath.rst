@@ -392,6 +392,35 @@ element e = s_ap + ((c - s_ap) mod 64) for aperture start s_ap. For the codes
 6. E0 = Q0 - D0^2 2^24. Its integer part is the remainder of the square root
    and its 24 fractional bits are those of Q0.
 
+The slot pipeline has the stages below. Every wide sum is split into two
+carry chains of about half its width, because synthesis maps a sum as one
+carry chain.
+
+.. list-table:: Setup pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Operation
+   * - S1 to S2
+     - p_x and p_z, split multipliers (step 1)
+   * - S3
+     - d_x and d_z (step 2)
+   * - S4 to S5
+     - d_x^2, d_z^2, d_x su_x and d_z su_z, split multipliers
+   * - S6
+     - Lower and upper halves of the two sums of steps 3 and 4. The upper
+       half is formed for both carries of the lower one, and the saturation
+       test of Q0 is made on both forms. The dot product sum takes cq above
+       its rounding bit in one carry-save level.
+   * - S7
+     - The carry of each lower half selects its upper half, giving Q0 and dQ0
+   * - S8 to S15
+     - Square root, two result bits per stage (steps 5 and 6)
+   * - S16 to S18
+     - Fraction of the distance (section 4.5)
+   * - S19
+     - Delay sum and pointer of the first output sample, result registers
+
 The state (E0, dQ0, D0) of every channel and of the source is written to the
 shadow state of the next line. The pointer of the first output sample is
 formed from it by sections 5 and 6 (with no previous pointer) and presented on
@@ -467,11 +496,11 @@ is done.
 
 A setup takes 16 line-table reads, one decode cycle, 12 cycles of beam
 constants (two multipliers, one operation per cycle, eight more for the
-plane-wave terms run during the sweep), 64 geometry reads and a pipeline of
-18 cycles. The line table returns its data two cycles after a grant. With
-grants in the cycle of each request, o_setup_done pulses 120 cycles after the
-request was taken, within the budget of 128 cycles. Every cycle without a
-grant adds one cycle.
+plane-wave terms run during the sweep), 64 geometry reads and the setup
+pipeline of 19 cycles (section 4.3). The line table returns its data two
+cycles after a grant. With grants in the cycle of each request, o_setup_done
+pulses 121 cycles after the request was taken, within the budget of 128
+cycles. Every cycle without a grant adds one cycle.
 
 4.8 Accuracy and valid ranges
 -----------------------------
