@@ -283,6 +283,10 @@ marker and samples run in flops when LATENCY x 71 <= 4,096 bits (LATENCY up
 to 57), and otherwise through a 256-entry two-port RAM of three 256x32
 macros, written only on valid beats.
 
+In ``mbf_top`` the latency is the sum of the rotation, summation, beam filter
+and compounding latencies (9 + 3 + 14 + 4), which is 30 cycles with
+compounding and 26 without. Both fit in flops.
+
 4. Focusing delay engine
 ========================
 
@@ -687,6 +691,10 @@ N stands for 8191 and a ray that accepts no zone has the bounds (N, 0).
      - 0 if C >= 0, otherwise N
      - N if C >= 0, otherwise 0
 
+The steps run in a pipeline of ten stages (A1 to A10), six of which form the
+quotients at two bits per stage, so the bounds of an element follow 10 cycles
+after its stage A0 register.
+
 Zone z of the line is accepted when Z_first <= z <= Z_last. Zone indices run
 up to 4098 (section 6), so N never admits a zone. Dead elements, unused beams
 and tap lines have no weight whatever their bounds. The cutoff is exact for the
@@ -795,7 +803,7 @@ issues eight slots of 32 pairs and lands 4 cycles after its last slot, within
 cycle.
 
 The setup broadcast fills the shadow gate store 3 cycles after each element
-and the shadow bound store 10 cycles after it, and computes the three seed
+and the shadow bound store 11 cycles after it, and computes the three seed
 reciprocals, which are ready 44 cycles after ``i_setup_entry_valid``. A slot
 is a group of eight channels that share an address (channels 8j to 8j + 7).
 Once the seeds are ready, zone 0 and then zone 1 of every slot whose eight
@@ -810,7 +818,7 @@ table below gives the resulting timing.
      - Value
    * - ``o_ready`` high after the cycle of ``i_setup_done``, front idle,
        channels broadcast in channel order
-     - 15 cycles at most
+     - 16 cycles at most
    * - The same, channels broadcast in any order
      - 23 cycles at most
    * - Zones 0 and 1 ready after ``i_setup_done``, line running at full rate,
@@ -824,14 +832,14 @@ table below gives the resulting timing.
 A zone boundary would also hold the front if the next zone's weights were
 late, which the schedule above rules out (an assertion checks it). A line
 switch costs the front nothing from this unit when its setup finished that
-long before the previous line's last sample. When the front waits for
-the setup itself, the switch adds at most 15 cycles after ``i_setup_done``
-with the channels in channel order, as the delay engine sends them. The last
-element reaches the bound store 10 cycles after its broadcast and its slot
-lands 5 cycles later. With the channels in another order, the slots complete
-together at the end and the 16 slot evaluations follow one per cycle.
-A new ``i_setup_entry_valid`` may arrive only after the previous setup's line
-has started.
+long before the previous line's last sample. When the front waits for the
+setup itself, the switch adds at most 16 cycles after ``i_setup_done`` with
+the channels in channel order, as the delay engine sends them (measured by the
+``apod`` unit test). The last element reaches the bound store 11 cycles after
+its broadcast and its slot lands 5 cycles later. With the channels in another
+order, the slots complete together at the end and the 16 slot evaluations
+follow one per cycle. A new ``i_setup_entry_valid`` may arrive only after the
+previous setup's line has started.
 
 6. Phase-rotation weighting
 ===========================
@@ -937,10 +945,7 @@ The steps below are exact integer operations in the order given.
      - s = a * x
      - 27 bits signed, exact
    * - C1
-     - m = (omega * f) mod 2^29
-     - 29 bits, turn units of 2^-29
-   * - C2
-     - phi = (m - theta * 2^5) mod 2^29
+     - phi = (omega * f - theta * 2^5) mod 2^29
      - 29 bits, 2^-29 of a turn, never rounded
    * - C2
      - w = s >>> 3 (arithmetic shift, floor)
@@ -952,14 +957,18 @@ The steps below are exact integer operations in the order given.
      - (x0, y0) = (w, 0), (0, w), (-w, 0) or (0, -w) for q = 0, 1, 2, 3
      - 25 bits signed
    * - C2
-     - CORDIC step 0 (section 2.3)
-     - x1, y1, 25 bits signed
-   * - C3 to C15
-     - CORDIC steps 1 to 13, one per stage
+     - CORDIC steps 0 and 1 (section 6.2.3)
+     - x2, y2, 25 bits signed
+   * - C3 to C8
+     - CORDIC steps 2 to 13, two per stage
      - x14, y14, 25 bits signed
-   * - C16
+   * - C9
      - I = (x14 + 16) >>> 5, Q = (y14 + 16) >>> 5
      - 20 bits signed (``product_t``), round half up
+
+Every lane forms phi in its own C1 register, so the NCO phase, which is
+shared by the 64 lanes of a beam, does not lead into the CORDIC. A register
+follows every ``CORDIC_STAGE_STEPS`` (2) micro-rotations and the rounding.
 
 6.2.3 CORDIC step
 ~~~~~~~~~~~~~~~~~
@@ -974,9 +983,9 @@ where ``>>>`` is an arithmetic shift (floor) of the 25-bit value and
 A_i = round(atan(2^-i) / (2 pi) * 2^29) is taken from the table below. z0 is
 28 bits signed. After step i the residual is within atan(2^-i), so the
 hardware keeps z in min(28, 29 - i) bits before step i. No value exceeds
-those widths, so a model may hold z at any larger width. Step 0 shares stage
-C2 with the quadrant because one of x0 and y0 is zero, so it only sets the
-sign of w in the other component.
+those widths, so a model may hold z at any larger width. Step 0 costs no
+adder because one of x0 and y0 is zero, so it only sets the sign of w in the
+other component. It shares stage C2 with the quadrant and step 1.
 
 .. list-table:: CORDIC angles A_i (2^-29 of a turn)
    :header-rows: 1
@@ -1066,9 +1075,9 @@ The table below gives the timing.
    * - Item
      - Value
    * - Latency from F1 (``i_valid``) to ``o_valid``
-     - 16 cycles, fixed (``ROT_LATENCY``)
+     - 9 cycles, fixed (``ROT_LATENCY``)
    * - Marker
-     - ``i_marker`` delayed by 16 cycles with ``i_valid``
+     - ``i_marker`` delayed by 9 cycles with ``i_valid``
    * - Throughput
      - one beat per cycle, no back-pressure
    * - NCO setup

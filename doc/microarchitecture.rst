@@ -114,7 +114,7 @@ below. The shares overlap, so the switch costs the largest of them.
        last beat when its samples are already in the ring (section 3.5 of
        the datapath).
    * - Aperture engine
-     - Zones 0 and 1 are ready at most 15 cycles after ``o_setup_done``, with
+     - Zones 0 and 1 are ready at most 16 cycles after ``o_setup_done``, with
        the channels broadcast in channel order (section 5.6 of the
        datapath).
 
@@ -159,6 +159,7 @@ checks to the walk, queue and context registers is one cycle long.
 
 The latencies below are fixed. The tap path is delayed by the sum of the
 back-end latencies, so a tap line cannot overtake the beam line ahead of it.
+The tap delay is 30 cycles with compounding and 26 without.
 
 .. list-table::
    :header-rows: 1
@@ -167,10 +168,10 @@ back-end latencies, so a tap line cannot overtake the beam line ahead of it.
      - Latency, cycles
      - Package constant
    * - Rotation, F1 to products
-     - see section 6 of the datapath document
+     - 9
      - ``ROT_LATENCY``
    * - Summation
-     - see section 7 of the datapath document
+     - 3
      - ``SUM_LATENCY``
    * - Beam filter
      - 14
