@@ -46,7 +46,7 @@ module mbf_delay_setup
   localparam int SCALED_W = CODE_W + SCALE_W + 1;
   localparam int SQ_W = 2 * POS_W;
   localparam int DOT_W = POS_W + SVEC_W;
-  localparam int SUM_LATENCY = 2;
+  localparam int ADD_LATENCY = 2;
 
   // Squared distance sum, split at the middle
   localparam int Q_SHIFT = 2 * POS_FRAC - Q_FRAC;
@@ -55,7 +55,7 @@ module mbf_delay_setup
   localparam int QSUM_HI_W = QFULL_W - QSUM_LO_W;
   localparam int QSAT_LSB = Q0_W + Q_SHIFT - QSUM_LO_W;
 
-  // Dot product sum, only its bits up to the top of the difference count
+  // Dot product sum, the bits that reach the first difference
   localparam int DOT_SHIFT = POS_FRAC + SVEC_FRAC - Q_FRAC;
   localparam int DSUM_W = DOT_SHIFT + DIFF_W - 1;
   localparam int DSUM_LO_W = DSUM_W / 2;
@@ -64,7 +64,7 @@ module mbf_delay_setup
   // Slot pipeline: scale (2), difference (1), products (2), sums (2),
   // root (8), fraction (3), total (1)
   localparam int DIFF_STAGE = SCALE_LATENCY + 1;
-  localparam int SUM_STAGE = DIFF_STAGE + MUL_LATENCY + SUM_LATENCY;
+  localparam int SUM_STAGE = DIFF_STAGE + MUL_LATENCY + ADD_LATENCY;
   localparam int ROOT_STAGE = SUM_STAGE + ROOT_STAGES;
   localparam int FRAC_STAGE = ROOT_STAGE + DIV_STAGES;
   localparam int LAST_STAGE = FRAC_STAGE;
@@ -157,8 +157,11 @@ module mbf_delay_setup
     pos_t d_z_r;
     logic signed [SQ_W-1:0] sq_x;
     logic signed [SQ_W-1:0] sq_z;
+    // Only the bits below the top of the first difference are summed
+    /* verilator lint_off UNUSEDSIGNAL */
     logic signed [DOT_W-1:0] dot_x;
     logic signed [DOT_W-1:0] dot_z;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [QSUM_LO_W:0] q_lo;
     logic [1:0][QSUM_HI_W-1:0] q_hi;
     logic [QSUM_LO_W:0] q_lo_r;
@@ -171,7 +174,7 @@ module mbf_delay_setup
     logic [1:0][DSUM_HI_W-1:0] d_hi;
     logic [DSUM_LO_W:0] d_lo_r;
     logic [1:0][DSUM_HI_W-1:0] d_hi_r;
-    logic [DSUM_W-1:0] dot_sum;
+    logic [DIFF_W-2:0] dot_sum;
     logic cq_low_r;
     logic [Q0_W-1:0] q0_r;
     diff_t diff0_r;
@@ -271,7 +274,7 @@ module mbf_delay_setup
                   + (DSUM_LO_W + 1)'(dot_save_carry[DSUM_LO_W-1:0]);
     assign d_hi[0] = dot_save_sum[DSUM_W-1:DSUM_LO_W] + dot_save_carry[DSUM_W-1:DSUM_LO_W];
     assign d_hi[1] = dot_save_sum[DSUM_W-1:DSUM_LO_W] + dot_save_carry[DSUM_W-1:DSUM_LO_W]
-                     + DSUM_HI_W'(1);
+                     + DSUM_HI_W'(1'b1);
 
     always_ff @(posedge i_clk) begin
       d_lo_r   <= d_lo;
@@ -279,10 +282,10 @@ module mbf_delay_setup
       cq_low_r <= i_cq[b][0];
     end
 
-    assign dot_sum = {d_hi_r[d_lo_r[DSUM_LO_W]], d_lo_r[DSUM_LO_W-1:0]};
+    assign dot_sum = {d_hi_r[d_lo_r[DSUM_LO_W]], d_lo_r[DSUM_LO_W-1:DOT_SHIFT]};
 
     always_ff @(posedge i_clk) begin
-      diff0_r <= {dot_sum[DSUM_W-1:DOT_SHIFT], cq_low_r};
+      diff0_r <= {dot_sum, cq_low_r};
     end
 
     // Integer root and residual
