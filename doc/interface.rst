@@ -179,7 +179,7 @@ The front produces at most one output sample per cycle. A line leaves the
 firing queue at the earliest in the cycle after the first output sample of
 the line ahead of it is taken at the front, and its setup is done at most 128
 cycles after it leaves. With every table read granted in its request cycle,
-setup takes 120 cycles, and each cycle in which a setup read waits for its
+setup takes 121 cycles, and each cycle in which a setup read waits for its
 grant adds one.
 
 A line switch loses at most 16 cycles at the front. The lost cycles are
