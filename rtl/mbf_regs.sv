@@ -107,24 +107,31 @@ module mbf_regs
   // --------------------------------------------------------------------------
   // Address decode
   // --------------------------------------------------------------------------
-  logic        setup;
-  logic        access;
-  logic        in_csr;
-  logic        in_line;
-  logic        in_geo;
-  logic        in_apod;
-  logic        in_filter;
-  logic [11:0] csr_offset;
-  logic [ 7:0] geo_slot;
-  logic        geo_scale_hit;
-  logic        geo_element_hit;
-  logic        in_ram;
-  logic        in_table;
-  logic [ 1:0] table_id;
-  logic        table_bank;
-  logic        coef_mapped;
-  logic        csr_mapped;
-  logic        mapped;
+  logic                  setup;
+  logic                  access;
+  logic                  in_csr;
+  logic                  in_line;
+  logic                  in_geo;
+  logic                  in_apod;
+  logic                  in_filter;
+  logic [          11:0] csr_offset;
+  logic [           7:0] geo_slot;
+  logic                  geo_scale_hit;
+  logic                  geo_element_hit;
+  logic                  in_ram;
+  logic                  in_table;
+  logic [           1:0] table_id;
+  logic                  table_bank;
+  logic                  coef_mapped;
+  logic                  csr_mapped;
+  logic                  mapped;
+
+  // Read data is formed from the address captured in the setup cycle
+  logic [APB_ADDR_W-1:2] read_addr_r;
+  logic [          11:0] read_offset;
+  logic                  read_csr;
+  logic                  read_scale;
+  logic                  read_apod;
 
   assign setup           = i_psel && !i_penable;
   assign access          = i_psel && i_penable;
@@ -134,6 +141,10 @@ module mbf_regs
   assign in_apod         = (i_paddr[17:10] == 8'h88);
   assign in_filter       = (i_paddr[17:12] == 6'h24);
   assign csr_offset      = {i_paddr[11:2], 2'b00};
+  assign read_offset     = {read_addr_r[11:2], 2'b00};
+  assign read_csr        = (read_addr_r[17:12] == 6'h00);
+  assign read_scale      = (read_addr_r[17:13] == 5'b10000) && (read_addr_r[11:2] == 10'd0);
+  assign read_apod       = (read_addr_r[17:10] == 8'h88);
 
   assign geo_slot        = i_paddr[11:4];
   assign geo_scale_hit   = in_geo && (geo_slot == 8'd0) && (i_paddr[3:2] == 2'd0);
@@ -199,6 +210,7 @@ module mbf_regs
   logic                                        pready_r;
   logic                                        pslverr_r;
   logic                                        read_wait_r;
+  logic                                        local_read_r;
   logic                                        count_line_r;
   logic                                        count_drop_r;
   logic                                        irq_r;
@@ -210,6 +222,7 @@ module mbf_regs
   logic      [            31:0]                csr_rdata;
   logic      [             4:0]                busy_tags;
   logic      [             3:0]                lane_word;
+  logic      [             3:0]                read_lane_word;
 
   always_comb begin
     for (int b = 0; b < 4; b++) begin
@@ -225,11 +238,12 @@ module mbf_regs
   end
 
   assign lane_word = 4'((csr_offset - REG_LANE_MAP) >> 2);
+  assign read_lane_word = 4'((read_offset - REG_LANE_MAP) >> 2);
   assign dead_word = 64'(dead_r);
 
   always_comb begin
     csr_rdata = '0;
-    case (csr_offset)
+    case (read_offset)
       REG_ID: csr_rdata = BLOCK_ID;
       REG_FEATURES:
       csr_rdata = {5'h0, i_options, 4'h0, 4'(NUM_BEAMS), 8'(NUM_ELEMENTS), 8'(NUM_CHANNELS)};
@@ -260,7 +274,7 @@ module mbf_regs
       REG_DEAD_HI: csr_rdata = dead_word[63:32];
       default: begin
         for (int j = 0; j < 4; j++) begin
-          csr_rdata[j*8+:8] = 8'(lane_map_r[{lane_word, 2'(j)}]);
+          csr_rdata[j*8+:8] = 8'(lane_map_r[{read_lane_word, 2'(j)}]);
         end
       end
     endcase
@@ -271,6 +285,7 @@ module mbf_regs
   // --------------------------------------------------------------------------
   logic      [          31:0] merged;
   logic      [LINE_INDEX_W:0] frame_merged;
+  logic      [          15:0] slot_count_merged;
   logic                       csr_read_only;
   logic                       csr_static;
   logic                       csr_bad_value;
@@ -286,6 +301,7 @@ module mbf_regs
   assign merged = (csr_rdata & ~byte_mask) | (i_pwdata & byte_mask);
   assign frame_merged = (frame_length_r & ~byte_mask[LINE_INDEX_W:0])
       | (i_pwdata[LINE_INDEX_W:0] & byte_mask[LINE_INDEX_W:0]);
+  assign slot_count_merged = (slot_count_r & ~byte_mask[15:0]) | (i_pwdata[15:0] & byte_mask[15:0]);
 
   assign csr_read_only = (csr_offset == REG_ID) || (csr_offset == REG_FEATURES)
       || (csr_offset == REG_STATUS) || (csr_offset == REG_IRQ_PENDING)
@@ -307,7 +323,7 @@ module mbf_regs
     if (csr_offset == REG_FRAME_LEN) begin
       csr_bad_value = (frame_merged == '0) || (frame_merged > (LINE_INDEX_W + 1)'(LINE_ENTRIES));
     end else if (csr_offset == REG_SLOT_COUNT) begin
-      csr_bad_value = (merged[15:0] == '0);
+      csr_bad_value = (slot_count_merged == '0);
     end else if (csr_offset == REG_SWAP) begin
       csr_bad_value = ((swap_request & settled_pending) != '0);
     end
@@ -346,10 +362,10 @@ module mbf_regs
   logic [APB_DATA_W-1:0] prdata_nxt;
 
   always_comb begin
-    if (in_csr) begin
+    if (read_csr) begin
       local_rdata = csr_rdata;
-    end else if (geo_scale_hit) begin
-      local_rdata = scale_r[i_paddr[12]];
+    end else if (read_scale) begin
+      local_rdata = scale_r[read_addr_r[12]];
     end else begin
       local_rdata = coef_rdata;
     end
@@ -379,7 +395,7 @@ module mbf_regs
       end else if (read_wait_r) begin
         pready_nxt = 1'b1;
         prdata_nxt = ram_rdata;
-      end else if (access && !in_ram) begin
+      end else if (local_read_r) begin
         pready_nxt = 1'b1;
         prdata_nxt = local_rdata;
       end else begin
@@ -390,15 +406,26 @@ module mbf_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pready_r    <= 1'b0;
-      pslverr_r   <= 1'b0;
-      read_wait_r <= 1'b0;
-      prdata_r    <= '0;
+      pready_r     <= 1'b0;
+      pslverr_r    <= 1'b0;
+      read_wait_r  <= 1'b0;
+      local_read_r <= 1'b0;
+      prdata_r     <= '0;
     end else begin
-      pready_r    <= pready_nxt;
-      pslverr_r   <= pslverr_nxt;
-      read_wait_r <= read_wait_nxt;
-      prdata_r    <= prdata_nxt;
+      pready_r     <= pready_nxt;
+      pslverr_r    <= pslverr_nxt;
+      read_wait_r  <= read_wait_nxt;
+      local_read_r <= setup && !in_ram;
+      prdata_r     <= prdata_nxt;
+    end
+  end
+
+  // Address capture
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_addr_r <= '0;
+    end else if (setup) begin
+      read_addr_r <= i_paddr[APB_ADDR_W-1:2];
     end
   end
 
@@ -631,6 +658,8 @@ module mbf_regs
       .i_we         (write_commit && (in_apod || in_filter)),
       .i_apod       (in_apod),
       .i_word_addr  (i_paddr[11:2]),
+      .i_read_apod  (read_apod),
+      .i_read_addr  (read_addr_r[11:2]),
       .i_wdata      (i_pwdata),
       .i_strb       (i_pstrb),
       .o_mapped     (coef_mapped),

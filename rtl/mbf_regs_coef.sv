@@ -10,6 +10,8 @@ module mbf_regs_coef
     input  logic                                            i_we,
     input  logic                                            i_apod,
     input  logic         [           9:0]                   i_word_addr,
+    input  logic                                            i_read_apod,
+    input  logic         [           9:0]                   i_read_addr,
     input  logic         [APB_DATA_W-1:0]                   i_wdata,
     input  logic         [           3:0]                   i_strb,
     output logic                                            o_mapped,
@@ -32,6 +34,24 @@ module mbf_regs_coef
     FIELD_NCO_FREQ,
     FIELD_NCO_SLOPE
   } field_e;
+
+  function automatic field_e decode_field(logic [10:0] byte_offset);
+    decode_field = FIELD_NONE;
+    if (byte_offset < 11'h080) begin
+      decode_field = FIELD_FIR;
+    end else if (byte_offset < 11'h180) begin
+      decode_field = FIELD_GAIN;
+    end else if (byte_offset[10:2] == 9'h060) begin
+      decode_field = FIELD_SHIFT;
+    end else if ((byte_offset >= 11'h200) && (byte_offset < 11'h400)) begin
+      case (byte_offset[3:2])
+        2'd0:    decode_field = FIELD_NCO_START;
+        2'd1:    decode_field = FIELD_NCO_FREQ;
+        2'd2:    decode_field = FIELD_NCO_SLOPE;
+        default: decode_field = FIELD_NONE;
+      endcase
+    end
+  endfunction
 
   // --------------------------------------------------------------------------
   // Address decode
@@ -56,25 +76,30 @@ module mbf_regs_coef
   assign profile     = offset[8:7];
   assign segment     = offset[6:4];
 
-  always_comb begin
-    field = FIELD_NONE;
-    if (offset < 11'h080) begin
-      field = FIELD_FIR;
-    end else if (offset < 11'h180) begin
-      field = FIELD_GAIN;
-    end else if (offset[10:2] == 9'h060) begin
-      field = FIELD_SHIFT;
-    end else if ((offset >= 11'h200) && (offset < 11'h400)) begin
-      case (offset[3:2])
-        2'd0:    field = FIELD_NCO_START;
-        2'd1:    field = FIELD_NCO_FREQ;
-        2'd2:    field = FIELD_NCO_SLOPE;
-        default: field = FIELD_NONE;
-      endcase
-    end
-  end
+  assign field       = decode_field(offset);
 
-  assign o_mapped = i_apod || (field != FIELD_NONE);
+  // Read side
+  logic                              read_apod_bank;
+  logic   [        APOD_INDEX_W-1:0] read_apod_index;
+  logic                              read_filter_bank;
+  logic   [                    10:0] read_offset;
+  field_e                            read_field;
+  logic   [    $clog2(FIR_TAPS)-1:0] read_fir_index;
+  logic   [$clog2(GAIN_ENTRIES)-1:0] read_gain_index;
+  logic   [       NCO_PROFILE_W-1:0] read_profile;
+  logic   [       NCO_SEGMENT_W-1:0] read_segment;
+
+  assign read_apod_bank   = i_read_addr[7];
+  assign read_apod_index  = i_read_addr[6:0];
+  assign read_filter_bank = i_read_addr[9];
+  assign read_offset      = {i_read_addr[8:0], 2'b00};
+  assign read_fir_index   = read_offset[6:2];
+  assign read_gain_index  = 6'(read_offset[8:2] - 7'd32);
+  assign read_profile     = read_offset[8:7];
+  assign read_segment     = read_offset[6:4];
+  assign read_field       = decode_field(read_offset);
+
+  assign o_mapped         = i_apod || (field != FIELD_NONE);
 
   always_comb begin
     for (int b = 0; b < 4; b++) begin
@@ -138,17 +163,20 @@ module mbf_regs_coef
   // --------------------------------------------------------------------------
   always_comb begin
     o_rdata = '0;
-    if (i_apod) begin
-      o_rdata = 32'(apod_r[apod_bank][apod_index]);
+    if (i_read_apod) begin
+      o_rdata = 32'(apod_r[read_apod_bank][read_apod_index]);
     end else begin
-      case (field)
-        FIELD_FIR:       o_rdata = 32'(signed'(filter_r[filter_bank].fir[fir_index]));
-        FIELD_GAIN:      o_rdata = 32'(filter_r[filter_bank].gain[gain_index]);
-        FIELD_SHIFT:     o_rdata = 32'(filter_r[filter_bank].gain_shift);
-        FIELD_NCO_START: o_rdata = 32'(filter_r[filter_bank].nco[profile][segment].start_sample);
-        FIELD_NCO_FREQ:  o_rdata = 32'(filter_r[filter_bank].nco[profile][segment].freq);
-        FIELD_NCO_SLOPE: o_rdata = 32'(filter_r[filter_bank].nco[profile][segment].slope);
-        default:         o_rdata = '0;
+      case (read_field)
+        FIELD_FIR: o_rdata = 32'(signed'(filter_r[read_filter_bank].fir[read_fir_index]));
+        FIELD_GAIN: o_rdata = 32'(filter_r[read_filter_bank].gain[read_gain_index]);
+        FIELD_SHIFT: o_rdata = 32'(filter_r[read_filter_bank].gain_shift);
+        FIELD_NCO_START:
+        o_rdata = 32'(filter_r[read_filter_bank].nco[read_profile][read_segment].start_sample);
+        FIELD_NCO_FREQ:
+        o_rdata = 32'(filter_r[read_filter_bank].nco[read_profile][read_segment].freq);
+        FIELD_NCO_SLOPE:
+        o_rdata = 32'(filter_r[read_filter_bank].nco[read_profile][read_segment].slope);
+        default: o_rdata = '0;
       endcase
     end
   end
