@@ -385,22 +385,29 @@ module mbf_regs
     pready_nxt    = 1'b0;
     pslverr_nxt   = 1'b0;
     read_wait_nxt = 1'b0;
-    prdata_nxt    = '0;
     if (open_cycle) begin
       if (error) begin
         pready_nxt  = 1'b1;
         pslverr_nxt = 1'b1;
       end else if (i_pwrite) begin
         pready_nxt = !in_ram || ram_gnt;
-      end else if (read_wait_r) begin
+      end else if (read_wait_r || local_read_r) begin
         pready_nxt = 1'b1;
-        prdata_nxt = ram_rdata;
-      end else if (local_read_r) begin
-        pready_nxt = 1'b1;
-        prdata_nxt = local_rdata;
       end else begin
         read_wait_nxt = access && ram_gnt;
       end
+    end
+  end
+
+  // Read data is selected by flops alone. The write checks depend on PWDATA
+  // and would otherwise sit in front of the 32-bit read mux.
+  always_comb begin
+    if (read_wait_r) begin
+      prdata_nxt = ram_rdata;
+    end else if (local_read_r) begin
+      prdata_nxt = local_rdata;
+    end else begin
+      prdata_nxt = '0;
     end
   end
 
@@ -415,7 +422,7 @@ module mbf_regs
       pready_r     <= pready_nxt;
       pslverr_r    <= pslverr_nxt;
       read_wait_r  <= read_wait_nxt;
-      local_read_r <= setup && !in_ram;
+      local_read_r <= setup && !i_pwrite && !in_ram && !error;
       prdata_r     <= prdata_nxt;
     end
   end
