@@ -289,8 +289,15 @@ these rules in every simulation.
 
 No transfer is accepted while the block is in reset. PREADY and PSLVERR stay
 low during reset and in the cycle in which it ends, and an access whose setup
-phase falls in the first cycle after reset is served normally. PRDATA is zero
-except in the cycle in which PREADY ends a read without error.
+phase falls in the first cycle after reset is served normally. The table
+memories take no request from the register bus from the first clock edge of
+reset up to and including the first cycle after reset. A line-table or
+geometry-table write whose setup phase falls in that first cycle therefore
+asks for the port from its first access cycle, which can add one wait state
+to the bounds above. The memories are not reset, so a table write whose
+setup phase falls in the first cycle of reset can still be written to the
+memory. PRDATA is zero except in the cycle in which PREADY ends a read
+without error.
 
 5.2.2 Errors
 ~~~~~~~~~~~~
@@ -323,6 +330,9 @@ cases are listed below.
 --------------------------------
 
 The registers are listed below. Reserved bits read as zero and ignore writes.
+In a build with fewer than 64 channels (FEATURES[7:0]), the LANE_MAP bytes and
+DEAD_LO and DEAD_HI bits of the missing channels are reserved, and every
+LANE_MAP word stays mapped.
 RW* registers are writable only while CTRL.ENABLE is 0 (case E3).
 
 .. table:: Register map
@@ -362,7 +372,8 @@ RW* registers are writable only while CTRL.ENABLE is 0 (case E3).
    0x064   DEAD_HI       RW*     0x0         Dead-channel mask, channels 63 to 32
    0x100   LANE_MAP0-15  RW*     identity    Word w, byte j, bits [5:0]: lane that feeds
                                              channel 4w + j; reset value is lane c for
-                                             channel c
+                                             channel c; bytes of channels past the
+                                             channel count read 0
    ======  ============  ======  ==========  ====================================================
 
 5.3.1 Counters

@@ -92,7 +92,7 @@ module mbf_regs
   localparam logic [11:0] REG_LANE_MAP = 12'h100;
 
   localparam logic [31:0] BLOCK_ID = 32'h4D42_4601;
-  localparam int LANE_WORDS = NUM_CHANNELS / 4;
+  localparam int LANE_WORDS = 16;
 
   // Event bits, drop cause n sets bit n and a complete line sets bit 0
   localparam int EVENT_W = 18;
@@ -126,12 +126,15 @@ module mbf_regs
   logic                  csr_mapped;
   logic                  mapped;
 
-  // Read data is formed from the address captured in the setup cycle
-  logic [APB_ADDR_W-1:2] read_addr_r;
-  logic [          11:0] read_offset;
-  logic                  read_csr;
-  logic                  read_scale;
-  logic                  read_apod;
+  // Transfer captured in the setup cycle, for read data and writes
+  logic [APB_ADDR_W-1:2] addr_r;
+  logic [APB_DATA_W-1:0] wdata_r;
+  logic [           3:0] strb_r;
+  logic [          11:0] held_offset;
+  logic                  held_csr;
+  logic                  held_scale;
+  logic                  held_apod;
+  logic                  held_filter;
 
   assign setup           = i_psel && !i_penable;
   assign access          = i_psel && i_penable;
@@ -141,10 +144,11 @@ module mbf_regs
   assign in_apod         = (i_paddr[17:10] == 8'h88);
   assign in_filter       = (i_paddr[17:12] == 6'h24);
   assign csr_offset      = {i_paddr[11:2], 2'b00};
-  assign read_offset     = {read_addr_r[11:2], 2'b00};
-  assign read_csr        = (read_addr_r[17:12] == 6'h00);
-  assign read_scale      = (read_addr_r[17:13] == 5'b10000) && (read_addr_r[11:2] == 10'd0);
-  assign read_apod       = (read_addr_r[17:10] == 8'h88);
+  assign held_offset     = {addr_r[11:2], 2'b00};
+  assign held_csr        = (addr_r[17:12] == 6'h00);
+  assign held_scale      = (addr_r[17:13] == 5'b10000) && (addr_r[11:2] == 10'd0);
+  assign held_apod       = (addr_r[17:10] == 8'h88);
+  assign held_filter     = (addr_r[17:12] == 6'h24);
 
   assign geo_slot        = i_paddr[11:4];
   assign geo_scale_hit   = in_geo && (geo_slot == 8'd0) && (i_paddr[3:2] == 2'd0);
@@ -218,15 +222,18 @@ module mbf_regs
   // --------------------------------------------------------------------------
   // Register read values
   // --------------------------------------------------------------------------
-  logic      [            31:0]                byte_mask;
+  logic      [            15:0]                byte_mask;
+  logic      [            31:0]                held_mask;
   logic      [            31:0]                csr_rdata;
   logic      [             4:0]                busy_tags;
-  logic      [             3:0]                lane_word;
-  logic      [             3:0]                read_lane_word;
+  logic      [             3:0]                held_lane_word;
 
   always_comb begin
-    for (int b = 0; b < 4; b++) begin
+    for (int b = 0; b < 2; b++) begin
       byte_mask[b*8+:8] = {8{i_pstrb[b]}};
+    end
+    for (int b = 0; b < 4; b++) begin
+      held_mask[b*8+:8] = {8{strb_r[b]}};
     end
   end
 
@@ -237,13 +244,16 @@ module mbf_regs
     end
   end
 
-  assign lane_word = 4'((csr_offset - REG_LANE_MAP) >> 2);
-  assign read_lane_word = 4'((read_offset - REG_LANE_MAP) >> 2);
-  assign dead_word = 64'(dead_r);
+  assign held_lane_word = held_offset[5:2];
+
+  always_comb begin
+    dead_word                   = '0;
+    dead_word[NUM_CHANNELS-1:0] = dead_r;
+  end
 
   always_comb begin
     csr_rdata = '0;
-    case (read_offset)
+    case (held_offset)
       REG_ID: csr_rdata = BLOCK_ID;
       REG_FEATURES:
       csr_rdata = {5'h0, i_options, 4'h0, 4'(NUM_BEAMS), 8'(NUM_ELEMENTS), 8'(NUM_CHANNELS)};
@@ -272,9 +282,12 @@ module mbf_regs
       REG_SAMPLE_COUNT: csr_rdata = i_sample_count;
       REG_DEAD_LO: csr_rdata = dead_word[31:0];
       REG_DEAD_HI: csr_rdata = dead_word[63:32];
+      // Bytes of channels past the channel count read as zero
       default: begin
-        for (int j = 0; j < 4; j++) begin
-          csr_rdata[j*8+:8] = 8'(lane_map_r[{read_lane_word, 2'(j)}]);
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (held_lane_word == 4'(c / 4)) begin
+            csr_rdata[(c%4)*8+:CHANNEL_W] = lane_map_r[c];
+          end
         end
       end
     endcase
@@ -292,13 +305,16 @@ module mbf_regs
   bank_set_t                  swap_line;
   bank_set_t                  swap_frame;
   bank_set_t                  swap_request;
+  bank_set_t                  held_swap_line;
+  bank_set_t                  held_swap_frame;
+  bank_set_t                  held_swap_request;
   bank_set_t                  settled_active;
   bank_set_t                  settled_pending;
   logic                       table_locked;
   logic                       write_error;
   logic                       error;
 
-  assign merged = (csr_rdata & ~byte_mask) | (i_pwdata & byte_mask);
+  assign merged = (csr_rdata & ~held_mask) | (wdata_r & held_mask);
   assign frame_merged = (frame_length_r & ~byte_mask[LINE_INDEX_W:0])
       | (i_pwdata[LINE_INDEX_W:0] & byte_mask[LINE_INDEX_W:0]);
   assign slot_count_merged = (slot_count_r & ~byte_mask[15:0]) | (i_pwdata[15:0] & byte_mask[15:0]);
@@ -317,6 +333,10 @@ module mbf_regs
   assign swap_line = i_pwdata[3:0] & {NUM_TABLES{i_pstrb[0]}};
   assign swap_frame = i_pwdata[7:4] & {NUM_TABLES{i_pstrb[0]}};
   assign swap_request = swap_line | swap_frame;
+
+  assign held_swap_line = wdata_r[3:0] & {NUM_TABLES{strb_r[0]}};
+  assign held_swap_frame = wdata_r[7:4] & {NUM_TABLES{strb_r[0]}};
+  assign held_swap_request = held_swap_line | held_swap_frame;
 
   always_comb begin
     csr_bad_value = 1'b0;
@@ -352,7 +372,8 @@ module mbf_regs
   logic                  ram_req;
   logic                  ram_gnt;
   logic [APB_DATA_W-1:0] ram_rdata;
-  logic                  write_commit;
+  logic                  live_r;
+  logic                  commit_r;
   logic                  csr_write;
   logic [APB_DATA_W-1:0] coef_rdata;
   logic [APB_DATA_W-1:0] local_rdata;
@@ -362,10 +383,10 @@ module mbf_regs
   logic [APB_DATA_W-1:0] prdata_nxt;
 
   always_comb begin
-    if (read_csr) begin
+    if (held_csr) begin
       local_rdata = csr_rdata;
-    end else if (read_scale) begin
-      local_rdata = scale_r[read_addr_r[12]];
+    end else if (held_scale) begin
+      local_rdata = scale_r[addr_r[12]];
     end else begin
       local_rdata = coef_rdata;
     end
@@ -376,9 +397,10 @@ module mbf_regs
   // in the setup cycle, reads in the access phase.
   assign open_cycle = setup || (access && !pready_r);
 
-  // Memory writes may take the port in the setup cycle. No request is made
-  // during reset, because the memories are not reset.
-  assign ram_req = i_rst_n && open_cycle && in_ram && !error
+  // Memory writes may take the port in the setup cycle. The memories are not
+  // reset, so no request is made from the first reset edge until the cycle
+  // after reset ends.
+  assign ram_req = live_r && open_cycle && in_ram && !error
       && (i_pwrite || (access && !read_wait_r));
 
   always_comb begin
@@ -413,36 +435,44 @@ module mbf_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      live_r       <= 1'b0;
       pready_r     <= 1'b0;
       pslverr_r    <= 1'b0;
       read_wait_r  <= 1'b0;
       local_read_r <= 1'b0;
+      commit_r     <= 1'b0;
       prdata_r     <= '0;
     end else begin
+      live_r       <= 1'b1;
       pready_r     <= pready_nxt;
       pslverr_r    <= pslverr_nxt;
       read_wait_r  <= read_wait_nxt;
       local_read_r <= setup && !i_pwrite && !in_ram && !error;
+      commit_r     <= setup && i_pwrite && !in_ram && !error;
       prdata_r     <= prdata_nxt;
     end
   end
 
-  // Address capture
+  // Transfer capture
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_addr_r <= '0;
+      addr_r  <= '0;
+      wdata_r <= '0;
+      strb_r  <= '0;
     end else if (setup) begin
-      read_addr_r <= i_paddr[APB_ADDR_W-1:2];
+      addr_r  <= i_paddr[APB_ADDR_W-1:2];
+      wdata_r <= i_pwdata;
+      strb_r  <= i_pstrb;
     end
   end
 
-  assign o_pready = pready_r;
+  assign o_pready  = pready_r;
   assign o_pslverr = pslverr_r;
-  assign o_prdata = prdata_r;
+  assign o_prdata  = prdata_r;
 
-  // Register and flop-table writes land in the cycle PREADY is high
-  assign write_commit = access && pready_r && !pslverr_r && i_pwrite && !in_ram;
-  assign csr_write = write_commit && in_csr;
+  // Register and flop-table writes are accepted in the setup cycle and land
+  // in the first access cycle, from the captured transfer
+  assign csr_write = commit_r && held_csr;
 
   // --------------------------------------------------------------------------
   // Control registers
@@ -463,10 +493,10 @@ module mbf_regs
         lane_map_r[c] <= CHANNEL_W'(c);
       end
     end else if (csr_write) begin
-      case (csr_offset)
+      case (held_offset)
         REG_CTRL:        enable_r <= merged[0];
         REG_IRQ_ENABLE:  irq_enable_r <= merged[EVENT_W-1:0];
-        REG_FRAME_LEN:   frame_length_r <= frame_merged;
+        REG_FRAME_LEN:   frame_length_r <= merged[LINE_INDEX_W:0];
         REG_COND: begin
           hp_shift_r  <= merged[3:0];
           hp_bypass_r <= merged[8];
@@ -475,12 +505,20 @@ module mbf_regs
         REG_SLOT_STRIDE: slot_stride_r <= {merged[31:8], 8'h00};
         REG_SLOT_COUNT:  slot_count_r <= merged[15:0];
         REG_DESC_BASE:   desc_base_r <= {merged[31:4], 4'h0};
-        REG_DEAD_LO:     dead_r <= NUM_CHANNELS'({dead_word[63:32], merged});
-        REG_DEAD_HI:     dead_r <= NUM_CHANNELS'({merged, dead_word[31:0]});
+        REG_DEAD_LO, REG_DEAD_HI: begin
+          for (int c = 0; c < NUM_CHANNELS; c++) begin
+            if (held_offset[2] == 1'(c / 32)) begin
+              dead_r[c] <= merged[c%32];
+            end
+          end
+        end
+        // Bytes of channels past the channel count are dropped
         default: begin
-          if (csr_offset >= REG_LANE_MAP) begin
-            for (int j = 0; j < 4; j++) begin
-              lane_map_r[{lane_word, 2'(j)}] <= merged[j*8+:CHANNEL_W];
+          if (held_offset >= REG_LANE_MAP) begin
+            for (int c = 0; c < NUM_CHANNELS; c++) begin
+              if (held_lane_word == 4'(c / 4)) begin
+                lane_map_r[c] <= merged[(c%4)*8+:CHANNEL_W];
+              end
             end
           end
         end
@@ -488,7 +526,7 @@ module mbf_regs
     end
   end
 
-  assign o_walk_we    = csr_write && (csr_offset == REG_WALK_POS);
+  assign o_walk_we    = csr_write && (held_offset == REG_WALK_POS);
   assign o_walk_wdata = merged[LINE_INDEX_W-1:0];
 
   // --------------------------------------------------------------------------
@@ -499,8 +537,8 @@ module mbf_regs
 
   // Counter writes merge with the counter itself, which keeps the register
   // read mux off the carry chain
-  assign line_count_merged = (line_count_r & ~byte_mask) | (i_pwdata & byte_mask);
-  assign drop_count_merged = (drop_count_r & ~byte_mask) | (i_pwdata & byte_mask);
+  assign line_count_merged = (line_count_r & ~held_mask) | (wdata_r & held_mask);
+  assign drop_count_merged = (drop_count_r & ~held_mask) | (wdata_r & held_mask);
 
   // Descriptor events are registered before they count, to keep the cause
   // decode off the carry chain of the counters. An event in the cycle of a
@@ -513,15 +551,15 @@ module mbf_regs
       drop_count_r <= '0;
     end else begin
       count_line_r <= i_desc_event.valid && (i_desc_event.cause == DROP_NONE)
-          && !(csr_write && (csr_offset == REG_LINE_COUNT));
+          && !(csr_write && (held_offset == REG_LINE_COUNT));
       count_drop_r <= i_desc_event.valid && (i_desc_event.cause != DROP_NONE)
-          && !(csr_write && (csr_offset == REG_DROP_COUNT));
-      if (csr_write && (csr_offset == REG_LINE_COUNT)) begin
+          && !(csr_write && (held_offset == REG_DROP_COUNT));
+      if (csr_write && (held_offset == REG_LINE_COUNT)) begin
         line_count_r <= line_count_merged;
       end else if (count_line_r) begin
         line_count_r <= line_count_r + 1'b1;
       end
-      if (csr_write && (csr_offset == REG_DROP_COUNT)) begin
+      if (csr_write && (held_offset == REG_DROP_COUNT)) begin
         drop_count_r <= drop_count_merged;
       end else if (count_drop_r) begin
         drop_count_r <= drop_count_r + 1'b1;
@@ -536,9 +574,9 @@ module mbf_regs
   bank_set_t swap_apply;
   bank_set_t swap_now;
 
-  assign swap_write = csr_write && (csr_offset == REG_SWAP);
+  assign swap_write = csr_write && (held_offset == REG_SWAP);
   assign swap_apply = pending_r & (i_swap_apply | {NUM_TABLES{!enable_r}});
-  assign swap_now   = (swap_write && !enable_r) ? swap_request : '0;
+  assign swap_now   = (swap_write && !enable_r) ? held_swap_request : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -547,9 +585,9 @@ module mbf_regs
       frame_r   <= '0;
     end else begin
       active_r  <= active_r ^ swap_apply ^ swap_now;
-      pending_r <= (pending_r & ~swap_apply) | ((swap_write && enable_r) ? swap_request : '0);
+      pending_r <= (pending_r & ~swap_apply) | ((swap_write && enable_r) ? held_swap_request : '0);
       if (swap_write && enable_r) begin
-        frame_r <= (frame_r & ~swap_request) | swap_frame;
+        frame_r <= (frame_r & ~held_swap_request) | held_swap_frame;
       end
     end
   end
@@ -598,8 +636,8 @@ module mbf_regs
     event_set[EV_SWAP_DONE]     = (swap_apply | swap_now) != '0;
   end
 
-  assign event_clear = (csr_write && (csr_offset == REG_EVENTS))
-      ? (i_pwdata[EVENT_W-1:0] & byte_mask[EVENT_W-1:0]) : '0;
+  assign event_clear = (csr_write && (held_offset == REG_EVENTS))
+      ? (wdata_r[EVENT_W-1:0] & held_mask[EVENT_W-1:0]) : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -619,8 +657,8 @@ module mbf_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       scale_r <= '0;
-    end else if (write_commit && geo_scale_hit) begin
-      scale_r[i_paddr[12]] <= (scale_r[i_paddr[12]] & ~byte_mask) | (i_pwdata & byte_mask);
+    end else if (commit_r && held_scale) begin
+      scale_r[addr_r[12]] <= (scale_r[addr_r[12]] & ~held_mask) | (wdata_r & held_mask);
     end
   end
 
@@ -662,13 +700,12 @@ module mbf_regs
 
   mbf_regs_coef u_coef (
       .i_clk        (i_clk),
-      .i_we         (write_commit && (in_apod || in_filter)),
-      .i_apod       (in_apod),
-      .i_word_addr  (i_paddr[11:2]),
-      .i_read_apod  (read_apod),
-      .i_read_addr  (read_addr_r[11:2]),
-      .i_wdata      (i_pwdata),
-      .i_strb       (i_pstrb),
+      .i_map_addr   (i_paddr[10:2]),
+      .i_we         (commit_r && (held_apod || held_filter)),
+      .i_apod       (held_apod),
+      .i_word_addr  (addr_r[11:2]),
+      .i_wdata      (wdata_r),
+      .i_strb       (strb_r),
       .o_mapped     (coef_mapped),
       .o_rdata      (coef_rdata),
       .o_apod_table (o_apod_table),
@@ -714,6 +751,14 @@ module mbf_regs
   assert property (p_read_wait_in_access)
   else $error("mbf_regs: memory read data with no read waiting");
 
+  property p_commit_in_access;
+    @(posedge i_clk) disable iff (!i_rst_n) commit_r |-> (access && i_pwrite && o_pready && !o_pslverr
+        && (i_paddr[APB_ADDR_W-1:2] == addr_r) && (i_pwdata == wdata_r) && (i_pstrb == strb_r));
+  endproperty
+  a_commit_in_access :
+  assert property (p_commit_in_access)
+  else $error("mbf_regs: register write landed outside its access phase");
+
   property p_swap_apply_pending;
     @(posedge i_clk) disable iff (!i_rst_n) (i_swap_apply & ~pending_r) == '0;
   endproperty
@@ -752,7 +797,9 @@ module mbf_regs
   logic [WAIT_W-1:0] wait_limit;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !access || o_pready) begin
+    if (!i_rst_n) begin
+      wait_count_r <= '0;
+    end else if (!access || o_pready) begin
       wait_count_r <= '0;
     end else if (wait_count_r != '1) begin
       wait_count_r <= wait_count_r + 1'b1;

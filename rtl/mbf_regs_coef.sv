@@ -6,12 +6,12 @@ module mbf_regs_coef
   import mbf_pkg::*;
 (
     input  logic                                            i_clk,
-    // Register-bus access
+    // Address of the setup cycle, for the error check
+    input  logic         [           8:0]                   i_map_addr,
+    // Captured transfer, for writes and read data
     input  logic                                            i_we,
     input  logic                                            i_apod,
     input  logic         [           9:0]                   i_word_addr,
-    input  logic                                            i_read_apod,
-    input  logic         [           9:0]                   i_read_addr,
     input  logic         [APB_DATA_W-1:0]                   i_wdata,
     input  logic         [           3:0]                   i_strb,
     output logic                                            o_mapped,
@@ -66,6 +66,7 @@ module mbf_regs_coef
   logic   [       NCO_PROFILE_W-1:0] profile;
   logic   [       NCO_SEGMENT_W-1:0] segment;
   logic   [                    31:0] mask;
+  field_e                            map_field;
 
   assign apod_bank   = i_word_addr[7];
   assign apod_index  = i_word_addr[6:0];
@@ -78,28 +79,9 @@ module mbf_regs_coef
 
   assign field       = decode_field(offset);
 
-  // Read side
-  logic                              read_apod_bank;
-  logic   [        APOD_INDEX_W-1:0] read_apod_index;
-  logic                              read_filter_bank;
-  logic   [                    10:0] read_offset;
-  field_e                            read_field;
-  logic   [    $clog2(FIR_TAPS)-1:0] read_fir_index;
-  logic   [$clog2(GAIN_ENTRIES)-1:0] read_gain_index;
-  logic   [       NCO_PROFILE_W-1:0] read_profile;
-  logic   [       NCO_SEGMENT_W-1:0] read_segment;
-
-  assign read_apod_bank   = i_read_addr[7];
-  assign read_apod_index  = i_read_addr[6:0];
-  assign read_filter_bank = i_read_addr[9];
-  assign read_offset      = {i_read_addr[8:0], 2'b00};
-  assign read_fir_index   = read_offset[6:2];
-  assign read_gain_index  = 6'(read_offset[8:2] - 7'd32);
-  assign read_profile     = read_offset[8:7];
-  assign read_segment     = read_offset[6:4];
-  assign read_field       = decode_field(read_offset);
-
-  assign o_mapped         = i_apod || (field != FIELD_NONE);
+  // Setup-cycle check
+  assign map_field   = decode_field({i_map_addr, 2'b00});
+  assign o_mapped    = (map_field != FIELD_NONE);
 
   always_comb begin
     for (int b = 0; b < 4; b++) begin
@@ -163,19 +145,16 @@ module mbf_regs_coef
   // --------------------------------------------------------------------------
   always_comb begin
     o_rdata = '0;
-    if (i_read_apod) begin
-      o_rdata = 32'(apod_r[read_apod_bank][read_apod_index]);
+    if (i_apod) begin
+      o_rdata = 32'(apod_r[apod_bank][apod_index]);
     end else begin
-      case (read_field)
-        FIELD_FIR: o_rdata = 32'(signed'(filter_r[read_filter_bank].fir[read_fir_index]));
-        FIELD_GAIN: o_rdata = 32'(filter_r[read_filter_bank].gain[read_gain_index]);
-        FIELD_SHIFT: o_rdata = 32'(filter_r[read_filter_bank].gain_shift);
-        FIELD_NCO_START:
-        o_rdata = 32'(filter_r[read_filter_bank].nco[read_profile][read_segment].start_sample);
-        FIELD_NCO_FREQ:
-        o_rdata = 32'(filter_r[read_filter_bank].nco[read_profile][read_segment].freq);
-        FIELD_NCO_SLOPE:
-        o_rdata = 32'(filter_r[read_filter_bank].nco[read_profile][read_segment].slope);
+      case (field)
+        FIELD_FIR: o_rdata = 32'(signed'(filter_r[filter_bank].fir[fir_index]));
+        FIELD_GAIN: o_rdata = 32'(filter_r[filter_bank].gain[gain_index]);
+        FIELD_SHIFT: o_rdata = 32'(filter_r[filter_bank].gain_shift);
+        FIELD_NCO_START: o_rdata = 32'(filter_r[filter_bank].nco[profile][segment].start_sample);
+        FIELD_NCO_FREQ: o_rdata = 32'(filter_r[filter_bank].nco[profile][segment].freq);
+        FIELD_NCO_SLOPE: o_rdata = 32'(filter_r[filter_bank].nco[profile][segment].slope);
         default: o_rdata = '0;
       endcase
     end
@@ -189,7 +168,7 @@ module mbf_regs_coef
   // ==========================================================================
 `ifndef SYNTHESIS
   property p_write_mapped;
-    @(posedge i_clk) i_we |-> o_mapped;
+    @(posedge i_clk) i_we |-> (i_apod || (field != FIELD_NONE));
   endproperty
   a_write_mapped :
   assert property (p_write_mapped)

@@ -42,15 +42,34 @@ module tb_mbf_regs;
     reg_table.push_back(r);
   endfunction
 
+  // Channels past the channel count of the build read as zero
   function automatic logic [31:0] lane_reset(int word);
-    logic [31:0] value;
-    for (int j = 0; j < 4; j++) value[j*8+:8] = 8'(4 * word + j);
+    logic [31:0] value = '0;
+    for (int j = 0; j < 4; j++) begin
+      if (4 * word + j < NUM_CHANNELS) value[j*8+:8] = 8'(4 * word + j);
+    end
+    return value;
+  endfunction
+
+  function automatic logic [31:0] lane_bits(int word);
+    logic [31:0] value = '0;
+    for (int j = 0; j < 4; j++) begin
+      if (4 * word + j < NUM_CHANNELS) value[j*8+:8] = 8'((1 << CHANNEL_W) - 1);
+    end
+    return value;
+  endfunction
+
+  function automatic logic [31:0] dead_bits(int word);
+    logic [31:0] value = '0;
+    for (int b = 0; b < 32; b++) begin
+      if (32 * word + b < NUM_CHANNELS) value[b] = 1'b1;
+    end
     return value;
   endfunction
 
   initial begin
     add_reg("ID", 18'h00000, 32'h4D42_4601, 32'hFFFF_FFFF, ACC_RO);
-    add_reg("FEATURES", 18'h00004, 32'h0704_C040, 32'h070F_FFFF, ACC_RO);
+    add_reg("FEATURES", 18'h00004, {24'h0704_C0, 8'(NUM_CHANNELS)}, 32'h070F_FFFF, ACC_RO);
     add_reg("CTRL", 18'h00008, 32'h0, 32'h1, ACC_RW);
     add_reg("STATUS", 18'h0000C, 32'h0, 32'h0000_01F7, ACC_RO);
     add_reg("EVENTS", 18'h00010, 32'h0, 32'h0003_FFFF, ACC_W1C);
@@ -68,10 +87,10 @@ module tb_mbf_regs;
     add_reg("LINE_COUNT", 18'h00050, 32'h0, 32'hFFFF_FFFF, ACC_RW);
     add_reg("DROP_COUNT", 18'h00054, 32'h0, 32'hFFFF_FFFF, ACC_RW);
     add_reg("SAMPLE_COUNT", 18'h00058, 32'h0, 32'hFFFF_FFFF, ACC_SPECIAL);
-    add_reg("DEAD_LO", 18'h00060, 32'h0, 32'hFFFF_FFFF, ACC_RW_IDLE);
-    add_reg("DEAD_HI", 18'h00064, 32'h0, 32'hFFFF_FFFF, ACC_RW_IDLE);
+    add_reg("DEAD_LO", 18'h00060, 32'h0, dead_bits(0), ACC_RW_IDLE);
+    add_reg("DEAD_HI", 18'h00064, 32'h0, dead_bits(1), ACC_RW_IDLE);
     for (int w = 0; w < 16; w++) begin
-      add_reg($sformatf("LANE_MAP%0d", w), 18'h00100 + 18'(4 * w), lane_reset(w), 32'h3F3F_3F3F,
+      add_reg($sformatf("LANE_MAP%0d", w), 18'h00100 + 18'(4 * w), lane_reset(w), lane_bits(w),
               ACC_RW_IDLE);
     end
   end
@@ -1009,6 +1028,7 @@ module tb_mbf_regs;
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    $display("INFO tb_mbf_regs channels %0d", NUM_CHANNELS);
     run_test();
   end
 
@@ -1117,6 +1137,24 @@ module tb_mbf_regs;
     end
     reg_write(18'h00050, 32'h0);
     reg_write(18'h00054, 32'h0);
+
+    // Lane map: every word is mapped, bytes past the channel count read as
+    // zero and their writes are dropped
+    for (int w = 0; w < 16; w++) reg_write(18'h00100 + 18'(4 * w), 32'hFFFF_FFFF);
+    for (int w = 0; w < 16; w++) reg_check(18'h00100 + 18'(4 * w), lane_bits(w));
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (cfg.lane_map[c] !== '1) fail($sformatf("lane map export, channel %0d", c));
+    end
+    for (int w = 0; w < 16; w++) begin
+      reg_write(18'h00100 + 18'(4 * w), {8'(4 * w + 3), 8'(4 * w + 2), 8'(4 * w + 1), 8'(4 * w)});
+    end
+    for (int w = 0; w < 16; w++) reg_check(18'h00100 + 18'(4 * w), lane_reset(w));
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (cfg.lane_map[c] !== CHANNEL_W'(c)) fail($sformatf("lane map export, channel %0d", c));
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (cfg.dead_channels[c] !== 1'b0) fail($sformatf("dead mask export, channel %0d", c));
+    end
 
     // SAMPLE_COUNT follows the time base
     begin
