@@ -31,3 +31,25 @@ if {[llength $reset_port] > 0} {
   set_input_delay -clock clk -max [expr {$clock_period / 2}] $reset_port
   set_input_delay -clock clk -min $input_min $reset_port
 }
+
+# ----------------------------------------------------------------------------
+# Internal ports
+# ----------------------------------------------------------------------------
+# A unit synthesized or laid out alone keeps the budget of the top-level ports
+# on every port but those below, which face another unit in mbf_top. The two
+# budgets of one boundary add up to at most the period less the clock margin,
+# split as the path is timed in the whole-block synthesis. Each budget applies
+# only where the ports of its unit exist.
+set unit_cycle [expr {$clock_period - $clock_margin}]
+
+# Line-table word 0, mbf_regs to mbf_seq
+set lt_word_out 4.0
+set lt_word_in  [expr {$unit_cycle - $lt_word_out}]
+if {[llength [get_ports -quiet o_seq_lt_rdata*]] > 0} {
+  # SRAM read and write bypass in mbf_regs, the rest is the sequencer's decision
+  set_output_delay -clock clk -max $lt_word_out [get_ports o_seq_lt_rdata*]
+}
+if {[llength [get_ports -quiet i_seq_lt_rdata*]] > 0} {
+  # arrives after the SRAM read and write bypass of mbf_regs
+  set_input_delay -clock clk -max $lt_word_in [get_ports i_seq_lt_rdata*]
+}
