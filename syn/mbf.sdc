@@ -42,9 +42,16 @@ if {[llength $reset_port] > 0} {
 # only where the ports of its unit exist.
 set unit_cycle [expr {$clock_period - $clock_margin}]
 
-# Line-table word 0, mbf_regs to mbf_seq
-set lt_word_out 4.0
-set lt_word_in  [expr {$unit_cycle - $lt_word_out}]
+# Line-table word 0, mbf_regs to mbf_seq and on to mbf_lctx. In make synth
+# the word leaves mbf_regs at 9.16 ns, the sequencer's decision takes 3.88 ns
+# and the line context 1.15 ns with setup. The unit layout of mbf_regs needs
+# 11.03 ns, so 4.0 ns are left after it and split 3.09 / 0.91 ns in the same
+# proportion as the two receiving units take in make synth.
+set lt_word_out   4.0
+set lt_word_in    [expr {$unit_cycle - $lt_word_out}]
+set alloc_out     0.91
+set alloc_in      [expr {$unit_cycle - $alloc_out}]
+
 if {[llength [get_ports -quiet o_seq_lt_rdata*]] > 0} {
   # SRAM read and write bypass in mbf_regs, the rest is the sequencer's decision
   set_output_delay -clock clk -max $lt_word_out [get_ports o_seq_lt_rdata*]
@@ -52,4 +59,12 @@ if {[llength [get_ports -quiet o_seq_lt_rdata*]] > 0} {
 if {[llength [get_ports -quiet i_seq_lt_rdata*]] > 0} {
   # arrives after the SRAM read and write bypass of mbf_regs
   set_input_delay -clock clk -max $lt_word_in [get_ports i_seq_lt_rdata*]
+}
+if {[llength [get_ports -quiet o_alloc_ctx*]] > 0} {
+  # decided from the line-table word, then written into the line context
+  set_output_delay -clock clk -max $alloc_out [get_ports {o_alloc o_alloc_ctx*}]
+}
+if {[llength [get_ports -quiet i_alloc_ctx*]] > 0} {
+  # arrives after the line-table read and the sequencer's decision
+  set_input_delay -clock clk -max $alloc_in [get_ports {i_alloc i_alloc_ctx*}]
 }
