@@ -164,11 +164,12 @@ follow firing order by the rules below.
 * A compounding group yields exactly one descriptor, at the position of the
   line or token that closes it, holding the member count. Its other lines and
   tokens yield none (section 6.6).
-* A run of triggers rejected as BUSY yields one BUSY descriptor, right after
-  the descriptor of the line or token it follows, holding the number of
-  triggers in the run and the timestamp and table index of the first. Runs
-  inside a compounding group are written after the group's descriptor
-  (sections 6.5 and 6.6).
+* A run of triggers rejected as BUSY yields one BUSY descriptor, holding the
+  number of triggers in the run and the timestamp and table index of the
+  first. A run counted in the context of a line or token is written right
+  after that line's or token's descriptor, and a run inside a compounding
+  group after the group's descriptor. A run that the sequencer holds itself
+  is written ahead of the next line or token (sections 6.5 and 6.6).
 
 Triggers while the block is disabled are ignored and yield no descriptor.
 
@@ -178,9 +179,12 @@ Triggers while the block is disabled are ignored and yield no descriptor.
 The front produces at most one output sample per cycle. A line leaves the
 firing queue at the earliest in the cycle after the first output sample of
 the line ahead of it is taken at the front, and its setup is done at most 128
-cycles after it leaves. With every table read granted in its request cycle,
-setup takes 121 cycles, and each cycle in which a setup read waits for its
-grant adds one.
+cycles after it leaves, at any trigger rate. Setup reads take the line table
+ahead of the sequencer and the register bus, and the geometry memory ahead of
+the register bus, so every setup read is granted in its request cycle and
+setup takes 121 cycles. The bound of 128 cycles counts every cycle from the
+cycle in which the line leaves the queue to the cycle in which its setup is
+done.
 
 A line switch loses at most 16 cycles at the front. The lost cycles are
 counted from the latest of the three events below to the cycle in which the
@@ -233,14 +237,13 @@ Every address not listed in sections 3 and 4 is unmapped.
 
 PREADY, PSLVERR and PRDATA are driven from flops, so each response is decided
 in the cycle before it appears. The line and geometry tables are memories
-shared with the hardware readers of section 5.4.5, which always take
-precedence over the register bus, so an access to them waits while its port
-is busy. A line-table bank is busy in a cycle in which the sequencer reads or
-the delay engine reads that bank. The geometry memory is busy in a cycle in
-which the delay engine reads it. A line-table write to word 0 of the entry
-at the sequencer's walk position also waits while the delay engine reads
-either bank, because it makes the sequencer read that word again and the
-read would take a cycle from the line setup.
+shared with the hardware readers of section 5.4.5, which always take precedence
+over the register bus, so an access to them waits while its port is busy. A
+line-table bank is busy in a cycle in which the sequencer asks to read or the
+delay engine reads that bank. The geometry memory is busy in a cycle in which
+the delay engine reads it. A line-table write to word 0 of the entry at the
+sequencer's walk position also waits while the delay engine reads either bank,
+because it makes the sequencer read that word again.
 
 The PREADY timing of each transfer is given below, counted in cycles of the
 access phase. A wait state is an access cycle with PREADY low.
@@ -278,11 +281,7 @@ reads and 9 sequencer reads, the first and last of them sequencer reads), and
 that of the geometry memory is 64 cycles. A read asks for the port from the
 first access cycle, a write from the setup cycle.
 
-Register reads never delay a line setup. Only a write that makes the
-sequencer read again can: a line-table write to word 0 of the walk entry, by
-one cycle when the delay engine starts its reads in the cycle after the
-write, and a WALK_POS write, which is allowed only while the block is
-disabled. The assertions
+Neither register access nor the sequencer delays a line setup. The assertions
 ``a_wait_bound`` of ``mbf_regs`` and ``a_line_precedence``,
 ``a_geo_precedence`` and ``a_walk_write_held`` of ``mbf_regs_ram`` check
 these rules in every simulation.
@@ -391,8 +390,8 @@ below.
    11      DESC_ERROR             AXI error response on a descriptor write
    12      EARLY_TRIGGER          Trigger accepted earlier than the firing-interval
                                   rule, or a descriptor carrying that flag
-   13      TRIGGER_LOST           Trigger that got no descriptor (sequencer
-                                  section 5)
+   13      TRIGGER_LOST           Trigger that found its BUSY run full at
+                                  65,535 and got no descriptor (section 6.5)
    14      OVERRANGE              Descriptor with the overrange flag
    15      FILTER_SATURATED       Descriptor with the filter saturation flag
    16      COMPOUND_SATURATED     Descriptor with the compounding saturation flag
@@ -507,20 +506,20 @@ unmapped.
 5.4.5 Hardware read ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The line-table memories serve three readers in fixed priority: the sequencer
-(word 0 of the walk entry, both banks at once), the delay engine, then APB. The
-geometry memories serve the delay engine before APB. The delay engine's
-requests are granted in the cycle they are made unless the sequencer holds the
-line table. Line-table words reach the delay engine from a register, two
-cycles after the grant and marked by rvalid, so that the macro's late read data
-never feeds logic outside the register file. Geometry data and the sequencer's
-word 0 are valid one cycle after the grant.
+The line-table memories serve three readers in fixed priority: the delay
+engine, the sequencer (word 0 of the walk entry, both banks at once), then APB.
+The geometry memories serve the delay engine before APB. The delay engine's
+requests are always granted in the cycle they are made, and a sequencer read
+waits while the delay engine reads either bank. Line-table words reach the
+delay engine from a register, two cycles after the grant and marked by rvalid,
+so that the macro's late read data never feeds logic outside the register file.
+Geometry data and the sequencer's word 0 are valid one cycle after the grant.
 
-A table write is never granted in a cycle in which the sequencer reads. When a
-write to word 0 of the entry the sequencer addresses lands in the cycle its
-data is valid, the data carries the written bytes. The register file flags
-every write that lands on word 0 of that entry in either bank (o_seq_lt_written),
-and no other write.
+A table write is never granted in a cycle in which the sequencer asks to read,
+whether or not its read is granted. When a write to word 0 of the entry the
+sequencer addresses lands in the cycle its data is valid, the data carries the
+written bytes. The register file flags every write that lands on word 0 of that
+entry in either bank (o_seq_lt_written), and no other write.
 
 5.5 Banks
 ---------
@@ -599,6 +598,8 @@ The sequencer decides the oldest trigger of the intake in every cycle in which
 it holds word 0 of the walk entry of both line-table banks. Each decision reads
 word 0 of next(p), the entry that the walk moves to unless the decision
 restarts it (section 6.2), and the next decision uses that read data at once.
+The sequencer's read is granted in every cycle in which the delay engine does
+not read the line table (section 5.4.5).
 Word 0 of the restart target next(0) is kept from the last decision made at
 that position, for as long as the sequencer has read the table in every cycle
 since. Triggers are therefore decided one per cycle, in arrival order, and a
@@ -606,19 +607,26 @@ trigger that finds the intake empty is decided in the cycle after it arrives.
 A decision waits one cycle for a new read after a restart whose target word is
 not kept, and two cycles after reset, after a WALK_POS write, and after a
 register write to word 0 of the walk entry that lands in a cycle without a
-decision.
+decision. It also waits while a line setup reads the line table. Those are 16
+consecutive cycles per setup, so decisions stop for at most 17 cycles and then
+go on one per cycle. Setups start at least 121 cycles apart. A decision
+further waits one cycle whenever the sequencer queues a run item of its own
+(section 6.5).
 
-Because the register file grants no line-table write in a cycle in which the
-sequencer reads, these waits cannot repeat while triggers come in every cycle,
-and at most three triggers wait in the intake. A trigger in every cycle thus
-never finds the intake full, provided that FRAME_LEN does not change while the
-block is enabled and that ENABLE is set no sooner than the third cycle after a
-WALK_POS write, both of which the register rules and separate APB transfers
-ensure. Every trigger is queued or counted in a BUSY run at any spacing down to
-one per cycle, apart from the case of no free tag with an empty firing queue
-(section 6.5). While triggers arrive in every cycle the sequencer reads the
-line table in every cycle, and line setup and register access to the line
-table wait until the triggers leave a free cycle.
+A trigger that finds the intake full is not decided. It is counted as BUSY
+and recorded behind the newest trigger in the intake, and it is counted into
+a BUSY run in the cycle in which that trigger is decided, right after it
+(section 6.5). An undecided trigger reads no table entry, so it takes no walk
+step, no group place and no swap. The walk therefore falls behind the
+transmitter by one entry for each undecided trigger, and section 6.2 brings it
+back within one frame of SEQUENCE tokens. While triggers are at least 8 cycles
+apart, FRAME_LEN does not change while the block is enabled and ENABLE is set
+no sooner than the third cycle after a WALK_POS write, the intake never
+overflows and every trigger is decided. The register rules and separate APB
+transfers ensure the last two conditions. At any spacing down to one trigger
+per cycle, every trigger is a line, a drop token or a member of a BUSY run, and
+line setup keeps its bound of section 4.4. Register access to the line table
+waits while the sequencer reads in every cycle.
 
 Line-table writes do not hold up decisions. A write to word 0 of the walk entry
 of either bank that lands while the word is being read is merged into it.
@@ -692,12 +700,13 @@ firing queue, so tokens keep firing order. On acceptance the sequencer
 allocates the tag offered by the context store, writes the context and pushes
 the request. The context holds seq, index (the entry used, 0 after a restart),
 the received tx_desc, the trigger timestamp, the captured banks, the cause
-(NONE, SEQUENCE or CONFIG), the ADC gap count of the trigger cycle, the group
-place of the entry used (section 6.6), and the BUSY run and group skip of
-section 6.5. The request carries the same tag, index, banks, timestamp and gap
-count, and token = 1 when the cause is not NONE. ctx.seq starts at 0 after
-reset and counts lines and tokens in firing order, modulo 2^16. The queue head
-is held stable while i_req_ready is low.
+(NONE, SEQUENCE, CONFIG, or BUSY for a run item of section 6.5), the ADC gap
+count of the trigger cycle, the group place of the entry used (section 6.6),
+and the BUSY run and group skip of section 6.5. The request carries the same
+tag, index, banks, timestamp and gap count, and token = 1 when the cause is not
+NONE. ctx.seq starts at 0 after reset and counts lines, tokens and run items in
+firing order, modulo 2^16. The queue head is held stable while i_req_ready is
+low.
 
 6.5 BUSY runs and lost triggers
 -------------------------------
@@ -706,14 +715,33 @@ A trigger that finds the firing queue full or no free tag is rejected as BUSY.
 It takes no tag and writes nothing to the queue, but it is decided against the
 walk entry like any other trigger: its index (p, or 0 after a restart), the
 walk after it and the swaps it applies follow sections 6.2 and 5.5, and it
-takes the group place of its entry (section 6.6).
+takes the group place of its entry (section 6.6). A trigger that is not
+decided because it found the intake full (section 6.1) is also a BUSY reject.
+It is counted right after the trigger ahead of it in the intake is decided,
+and its index is the walk position after that decision.
 
-The rejection is counted in the context of the newest line or token still in
-the firing queue: rejects counts the run (saturating at 255), and
-reject_timestamp and reject_index hold the timestamp and table index of the
-first trigger of the run. A run stops growing when a newer line or token is
-queued or the newest one leaves the queue. The DMA writes one BUSY drop
-descriptor for the context right after that line's or token's own descriptor.
+Every BUSY reject is counted in exactly one run, and every run yields exactly
+one BUSY descriptor. A run is held in one of two places:
+
+* In the context of the newest line or token in the firing queue, when that
+  is not a run item. rejects
+  counts the run, and reject_timestamp and reject_index hold the timestamp
+  and table index of the first trigger of the run. The DMA writes the BUSY
+  descriptor for the context right after that line's or token's own
+  descriptor.
+* In the sequencer, as its own run, when the firing queue is empty (all 16
+  tags held by lines and tokens past the queue). A reject in that state
+  starts the run, and every later reject extends it until the run is queued.
+  As soon as a tag is free, the sequencer queues the run as a run item before
+  it decides the next trigger. The run item is a token with cause BUSY, the
+  timestamp, index and gap count of the run's first trigger, the banks active
+  when it is queued and no group place. Rejects that follow while it is the
+  newest item in the queue extend its run. Its own descriptor is the run's
+  BUSY descriptor, and its context never holds a run of its own.
+
+A run in a context stops growing when a newer line, token or run item is
+queued or when the item that holds it leaves the queue. A run in the
+sequencer stops growing when it is queued. A run counts up to 65,535 triggers.
 The fields of the BUSY descriptor are listed below.
 
 .. table:: BUSY descriptor
@@ -721,10 +749,10 @@ The fields of the BUSY descriptor are listed below.
    ===================  ========================================================
    Field                Content
    ===================  ========================================================
-   seq                  The next descriptor number after the line's descriptor
-   timestamp            reject_timestamp, the first rejected trigger's timestamp
-   overrange_count      rejects, 1 to 255
-   index                reject_index, the first rejected trigger's index
+   seq                  The next descriptor number in firing order
+   timestamp            Timestamp of the first trigger of the run
+   overrange_count      Triggers in the run, 1 to 65,535
+   index                Index of the first trigger of the run
    state, cause         3, BUSY
    samples, flags,      0
    members_minus_one,
@@ -737,25 +765,30 @@ descriptor, so its run is carried. When the next line or token accepted
 continues that group (section 6.6), it starts with the run of the previous one
 in its own context: its rejects begin at the carried count and its
 reject_timestamp and reject_index are those of the carried run. The rejects
-that follow it add to that count. When the next line or token does not
-continue the group, the group is broken off at the previous one, whose
-descriptor then carries the run. All rejected triggers between the first
-line or token of a group and the next line or token after the group therefore
-give one BUSY descriptor, right after the group's descriptor, with their total
-count and the timestamp and index of the first of them.
+that follow it add to that count. When the next item does not continue the
+group, the group is broken off at the previous one, whose descriptor then
+carries the run. A run item has no group place, so it never continues a group
+and breaks off an open group like any item without a place. All rejected
+triggers between the first line or token of a group and the next line or
+token after the group therefore give one BUSY descriptor right after the
+group's descriptor, with their total count and the timestamp and index of the
+first of them, except those counted in a run of the sequencer. These give the
+run item's BUSY descriptor, which follows the group's descriptor and the
+group's own BUSY descriptor.
 
 The context also counts in group_skip the group places that the run takes
 (section 6.6). group_skip starts at 0 when the line or token is queued, and a
 rejected trigger counted in its run adds 1 while every earlier trigger of the
 run did so and the rejected trigger's entry is the next place of the line's
 group. The first rejected trigger that fails this ends the counting for the
-run.
+run. An undecided trigger has no entry, so it ends the counting. A run of the
+sequencer counts no group places.
 
-A trigger is lost, with no descriptor, when it finds the intake queue full or
-when it is rejected as BUSY while the firing queue is empty (all 16 tags held
-by lines past the queue). Both set EVENTS.TRIGGER_LOST and fail an assertion in
-simulation. The first does not occur under the conditions of section 6.1. The
-second can occur when lines waiting for their descriptors hold all 16 tags.
+The one case in which a trigger is lost, with no descriptor, is a reject that
+finds its run at 65,535 triggers. It sets EVENTS.TRIGGER_LOST and fails an
+assertion in simulation. This takes more than 65,535 rejected triggers in one
+run, for example a trigger in every cycle for over a millisecond while one
+line holds the front or while all tags are held.
 
 6.6 Compounding groups
 ----------------------
@@ -811,7 +844,9 @@ descriptor (section 6.5).
 
 Some cases, for a group of G = 4 with places 0 to 3, are listed below. L0 is
 the line at place 0, T1 a token at place 1, B a BUSY reject and X an item
-without a place.
+without a place. A bar marks the point at which the item before it has left
+the firing queue while all 16 tags are held, so the following rejects form a
+run of the sequencer.
 
 .. table:: Examples of groups
 
@@ -825,6 +860,8 @@ without a place.
    L0 L1 B B X               L1 COMPOUND, BUSY of 2, then X (L1 closes, s = 2)
    L0 B L2 L3 B X            L3 COMPOUND, BUSY of 2 (first B's timestamp), then X
    L0 L1 X                   L1 COMPOUND (broken off, token descriptor), then X
+   L0 L1 | B B L3            L1 COMPOUND (broken off), BUSY run item of 2, then
+                             L3 COMPOUND (opened at place 3)
    ========================  ===========================================================
 
 6.7 Banks of a line
@@ -1076,6 +1113,8 @@ Descriptor error        Error response on a final or BUSY descriptor. The
                         else changes.
 BUSY run                The line context shows ``rejects`` not 0. One extra
                         BUSY descriptor follows the line's own descriptor.
+                        A run item (token with cause BUSY) has only its own
+                        descriptor, which is the BUSY descriptor.
 ======================  ========================================================
 
 The cause written in a final descriptor is the cause in the line status at the
