@@ -674,15 +674,11 @@ module mbf_delay
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> setup_state_r == SU_IDLE)
   else $error("mbf_delay: request taken during a setup");
 
-  // Setup budget, counted from the request without the cycles in which a
-  // table read waits for its grant
+  // Setup budget, every cycle from the request to the end of setup
   localparam int SETUP_BUDGET = 128;
 
   int   setup_age_r;
   logic setup_open_r;
-  logic read_refused;
-
-  assign read_refused = (o_lt_req && !i_lt_gnt) || (o_geo_req && !i_geo_gnt);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -692,9 +688,7 @@ module mbf_delay
       setup_open_r <= 1'b1;
       setup_age_r  <= 0;
     end else if (setup_open_r) begin
-      if (!read_refused) begin
-        setup_age_r <= setup_age_r + 1;
-      end
+      setup_age_r <= setup_age_r + 1;
       if (o_setup_done) begin
         setup_open_r <= 1'b0;
       end

@@ -295,7 +295,7 @@ module mbf_dma_issue
     f_busy_desc.seq             = f_pos_r.seq;
     f_busy_desc.timestamp       = f_ctx.reject_timestamp;
     f_busy_desc.index           = f_ctx.reject_index;
-    f_busy_desc.overrange_count = OVR_COUNT_W'(f_ctx.rejects);
+    f_busy_desc.overrange_count = f_ctx.rejects;
     f_busy_desc.state           = DESC_DROPPED;
     f_busy_desc.cause           = DROP_BUSY;
   end

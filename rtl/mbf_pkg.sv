@@ -281,7 +281,7 @@ package mbf_pkg;
   localparam int LINE_TAGS = 16;
   localparam int LINE_TAG_W = $clog2(LINE_TAGS);
   localparam int SEQ_W = 16;
-  localparam int REJECT_COUNT_W = 8;
+  localparam int REJECT_COUNT_W = 16;
   localparam int OVR_COUNT_W = 16;
   localparam int GAP_COUNT_W = 8;
 

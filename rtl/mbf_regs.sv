@@ -49,6 +49,7 @@ module mbf_regs
     // Sequencer
     input  logic                                            i_seq_lt_req,
     input  line_index_t                                     i_seq_lt_index,
+    output logic                                            o_seq_lt_gnt,
     output logic         [           1:0][            63:0] o_seq_lt_rdata,
     output logic                                            o_seq_lt_written,
     output logic         [           1:0][            63:0] o_seq_entry0,
@@ -655,6 +656,7 @@ module mbf_regs
       .o_geo_rdata     (o_geo_rdata),
       .i_seq_lt_req    (i_seq_lt_req),
       .i_seq_lt_index  (i_seq_lt_index),
+      .o_seq_lt_gnt    (o_seq_lt_gnt),
       .o_seq_lt_rdata  (o_seq_lt_rdata),
       .o_seq_lt_written(o_seq_lt_written),
       .o_seq_entry0    (o_seq_entry0)

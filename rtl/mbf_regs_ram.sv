@@ -31,9 +31,10 @@ module mbf_regs_ram
     output logic                               o_geo_gnt,
     output logic                               o_geo_rvalid,
     output element_t                           o_geo_rdata,
-    // Sequencer word 0 port, both banks, always granted
+    // Sequencer word 0 port, both banks, after the delay engine
     input  logic                               i_seq_lt_req,
     input  line_index_t                        i_seq_lt_index,
+    output logic                               o_seq_lt_gnt,
     output logic        [           1:0][63:0] o_seq_lt_rdata,
     output logic                               o_seq_lt_written,
     output logic        [           1:0][63:0] o_seq_entry0
@@ -78,7 +79,7 @@ module mbf_regs_ram
   end
 
   // --------------------------------------------------------------------------
-  // Line table: sequencer first, delay engine next, register bus last
+  // Line table: delay engine first, sequencer next, register bus last
   // --------------------------------------------------------------------------
   logic [ 1:0]                lt_en;
   logic [ 1:0]                lt_we;
@@ -91,12 +92,15 @@ module mbf_regs_ram
   logic                       lt_read_r;
   logic                       walk_write;
 
-  // A write to word 0 of the walk entry makes the sequencer read again, and
-  // that read would take the port from the delay engine. Such a write waits
-  // while the delay engine reads the line table.
+  // A write to word 0 of the walk entry makes the sequencer read again. Such
+  // a write waits while the delay engine reads the line table.
   assign walk_write = i_apb_we && (apb_index == i_seq_lt_index) && (apb_word == '0);
 
-  assign o_lt_gnt = i_lt_req && !i_seq_lt_req;
+  // Setup reads are never refused, so setup time does not depend on the
+  // trigger rate. The register bus stays off the table while the sequencer
+  // asks, granted or not, which keeps the sequencer's held words valid.
+  assign o_lt_gnt = i_lt_req;
+  assign o_seq_lt_gnt = i_seq_lt_req && !i_lt_req;
   assign lt_apb_gnt = i_apb_req && !i_apb_geo && !i_seq_lt_req
       && !(o_lt_gnt && (i_lt_bank == apb_bank)) && !(walk_write && i_lt_req);
   assign lt_wdata = {i_apb_wdata, i_apb_wdata};
@@ -108,14 +112,14 @@ module mbf_regs_ram
 
     assign delay_hit = o_lt_gnt && (i_lt_bank == 1'(b));
     assign apb_hit   = lt_apb_gnt && (apb_bank == 1'(b));
-    assign lt_en[b]  = i_seq_lt_req || delay_hit || apb_hit;
+    assign lt_en[b]  = o_seq_lt_gnt || delay_hit || apb_hit;
     assign lt_we[b]  = apb_hit && i_apb_we;
 
     always_comb begin
-      if (i_seq_lt_req) begin
-        lt_addr[b] = {i_seq_lt_index, 4'h0};
-      end else if (delay_hit) begin
+      if (delay_hit) begin
         lt_addr[b] = {i_lt_index, i_lt_word};
+      end else if (o_seq_lt_gnt) begin
+        lt_addr[b] = {i_seq_lt_index, 4'h0};
       end else begin
         lt_addr[b] = {apb_index, apb_word};
       end
@@ -339,7 +343,7 @@ module mbf_regs_ram
 
   // Hardware readers are never held up by the register bus
   property p_line_precedence;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_lt_req && !i_seq_lt_req) |-> o_lt_gnt;
+    @(posedge i_clk) disable iff (!i_rst_n) i_lt_req |-> o_lt_gnt;
   endproperty
   a_line_precedence :
   assert property (p_line_precedence)

@@ -33,6 +33,7 @@ module mbf_seq
     // Line-table word 0 of both banks, data one cycle after the request
     output logic                                o_seq_lt_req,
     output line_index_t                         o_seq_lt_index,
+    input  logic                                i_seq_lt_gnt,
     input  logic        [            1:0][63:0] i_seq_lt_rdata,
     input  logic                                i_seq_lt_written,
     input  logic        [            1:0][63:0] i_seq_entry0,
@@ -61,12 +62,27 @@ module mbf_seq
   localparam logic [DEPTH_STEP_W-1:0] DEPTH_STEP_MIN = 14'h2000;
   localparam int COMP_SAMPLES_LOG2 = 12;
   localparam logic [REJECT_COUNT_W-1:0] REJECT_MAX = '1;
+  localparam int RUN_SUM_W = REJECT_COUNT_W + 1;
 
   typedef struct packed {
     tx_desc_t               desc;
     timestamp_t             timestamp;
     logic [GAP_COUNT_W-1:0] gaps;
   } trigger_t;
+
+  // Undecided triggers recorded behind an intake entry
+  typedef struct packed {
+    logic [REJECT_COUNT_W-1:0] count;
+    timestamp_t                timestamp;
+  } overflow_t;
+
+  // BUSY run: count and first trigger
+  typedef struct packed {
+    logic [REJECT_COUNT_W-1:0] count;
+    timestamp_t                timestamp;
+    line_index_t               index;
+    logic [GAP_COUNT_W-1:0]    gaps;
+  } run_t;
 
   // --------------------------------------------------------------------------
   // Entry checks on word 0
@@ -135,24 +151,49 @@ module mbf_seq
   // --------------------------------------------------------------------------
   // Trigger intake
   // --------------------------------------------------------------------------
-  trigger_t                    intake_r       [INTAKE_DEPTH];
-  logic     [INTAKE_PTR_W-1:0] intake_wr_r;
-  logic     [INTAKE_PTR_W-1:0] intake_rd_r;
-  logic     [  INTAKE_PTR_W:0] intake_count_r;
-  logic                        intake_push;
-  logic                        intake_full;
-  logic                        intake_valid;
-  trigger_t                    head;
-  logic                        decide;
+  trigger_t                       intake_r        [INTAKE_DEPTH];
+  overflow_t                      overflow_r      [INTAKE_DEPTH];
+  logic      [  INTAKE_PTR_W-1:0] intake_wr_r;
+  logic      [  INTAKE_PTR_W-1:0] intake_rd_r;
+  logic      [  INTAKE_PTR_W-1:0] intake_newest;
+  logic      [    INTAKE_PTR_W:0] intake_count_r;
+  logic                           intake_push;
+  logic                           intake_full;
+  logic                           intake_valid;
+  logic                           overflow;
+  logic                           overflow_lost;
+  logic      [REJECT_COUNT_W-1:0] newest_overflow;
+  trigger_t                       head;
+  overflow_t                      head_overflow;
+  logic                           decide;
 
-  assign intake_full  = (intake_count_r == (INTAKE_PTR_W + 1)'(INTAKE_DEPTH));
-  assign intake_valid = (intake_count_r != '0);
-  assign intake_push  = i_tx_trigger && i_cfg.enable && !intake_full;
-  assign head         = intake_r[intake_rd_r];
+  assign intake_full     = (intake_count_r == (INTAKE_PTR_W + 1)'(INTAKE_DEPTH));
+  assign intake_valid    = (intake_count_r != '0);
+  assign intake_push     = i_tx_trigger && i_cfg.enable && !intake_full;
+  assign intake_newest   = intake_wr_r - 1'b1;
+  assign head            = intake_r[intake_rd_r];
+  assign head_overflow   = overflow_r[intake_rd_r];
+  assign newest_overflow = overflow_r[intake_newest].count;
+
+  // A trigger that finds the intake full waits behind the newest entry
+  assign overflow        = i_tx_trigger && i_cfg.enable && intake_full;
+  assign overflow_lost   = overflow && (newest_overflow == REJECT_MAX);
 
   always_ff @(posedge i_clk) begin
     if (intake_push) begin
       intake_r[intake_wr_r] <= '{desc: i_tx_desc, timestamp: i_sample_count, gaps: i_gap_count};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (intake_push) begin
+      overflow_r[intake_wr_r].count <= '0;
+    end
+    if (overflow && !overflow_lost) begin
+      overflow_r[intake_newest].count <= newest_overflow + 1'b1;
+      if (newest_overflow == '0) begin
+        overflow_r[intake_newest].timestamp <= i_sample_count;
+      end
     end
   end
 
@@ -206,8 +247,8 @@ module mbf_seq
   // its word straight from the table output. The read address never depends
   // on the read data, which keeps the table path free of loops. The restart
   // target is kept from the last decision made there, valid while the
-  // sequencer has read in every cycle since, because the table takes writes
-  // only in cycles without a sequencer read.
+  // sequencer has asked to read in every cycle since, because the table takes
+  // writes only in cycles without a sequencer request.
   assign walk_ahead       = following(walk_r, i_cfg.frame_length);
   assign restart_position = following('0, i_cfg.frame_length);
   assign read_hit         = read_valid_r && (read_index_r == walk_r);
@@ -242,7 +283,7 @@ module mbf_seq
       hold_valid_r <= 1'b0;
       one_valid_r  <= 1'b0;
     end else begin
-      read_valid_r <= o_seq_lt_req;
+      read_valid_r <= o_seq_lt_req && i_seq_lt_gnt;
       read_index_r <= o_seq_lt_index;
       if (decide) begin
         hold_valid_r <= (walk_nxt == walk_r);
@@ -270,42 +311,68 @@ module mbf_seq
   // --------------------------------------------------------------------------
   // Decision
   // --------------------------------------------------------------------------
-  logic                         queue_room;
-  logic                         accept;
-  logic                         reject;
-  logic                         boundary_line;
-  logic                         boundary_frame;
-  bank_set_t                    apply;
-  bank_set_t                    banks;
-  logic                         line_bank;
+  logic                              queue_room;
+  logic                              accept;
+  logic                              reject;
+  logic                              boundary_line;
+  logic                              boundary_frame;
+  bank_set_t                         apply;
+  bank_set_t                         banks;
+  logic                              line_bank;
   /* verilator lint_off UNUSEDSIGNAL */
-  line_entry_t                  entry_active;
+  line_entry_t                       entry_active;
   /* verilator lint_on UNUSEDSIGNAL */
-  line_entry_t                  entry_walk;
-  line_entry_t                  entry_zero;
-  line_entry_t                  entry_used;
-  logic                         restart;
-  logic                         mismatch;
-  logic                         aliased;
-  line_index_t                  index;
-  drop_cause_e                  cause;
-  logic                         early;
-  logic         [   TIME_W-1:0] since_previous;
-  logic         [   TIME_W-1:0] interval_nxt;
-  logic         [QUEUE_PTR_W:0] queue_count_r;
-  seq_num_t                     seq_r;
-  timestamp_t                   previous_ts_r;
-  logic         [   TIME_W-1:0] previous_interval_r;
-  logic                         previous_valid_r;
-  line_ctx_t                    new_ctx;
-  line_ctx_t                    tail_ctx_r;
-  logic                         tail_skip_open_r;
-  group_place_t                 place;
-  logic                         tail_open;
-  logic                         carry;
-  logic                         skip;
+  line_entry_t                       entry_walk;
+  line_entry_t                       entry_zero;
+  line_entry_t                       entry_used;
+  logic                              restart;
+  logic                              mismatch;
+  logic                              aliased;
+  line_index_t                       index;
+  drop_cause_e                       cause;
+  logic                              early;
+  logic         [        TIME_W-1:0] since_previous;
+  logic         [        TIME_W-1:0] interval_nxt;
+  logic         [     QUEUE_PTR_W:0] queue_count_r;
+  seq_num_t                          seq_r;
+  timestamp_t                        previous_ts_r;
+  logic         [        TIME_W-1:0] previous_interval_r;
+  logic                              previous_valid_r;
+  line_ctx_t                         new_ctx;
+  line_ctx_t                         tail_ctx_r;
+  logic                              tail_skip_open_r;
+  group_place_t                      used_place;
+  logic                              tail_open;
+  logic                              carry;
+  logic                              skip_next;
+  logic                              run_push;
+  logic                              alloc;
+  logic         [     RUN_SUM_W-1:0] step_count;
+  run_t                              step_first;
+  logic                              to_own;
+  logic                              to_item;
+  logic                              to_tail;
+  run_t                              own_r;
+  run_t                              own_nxt;
+  logic                              own_lost;
+  logic         [     RUN_SUM_W-1:0] own_sum;
+  line_tag_t                         tail_tag_r;
+  logic                              tail_item_r;
+  logic         [REJECT_COUNT_W-1:0] item_count_r;
+  logic         [     RUN_SUM_W-1:0] item_sum;
+  logic         [REJECT_COUNT_W-1:0] item_added;
+  logic                              item_lost;
+  logic         [     RUN_SUM_W-1:0] tail_sum;
+  logic                              tail_lost;
+  logic         [     RUN_SUM_W-1:0] carry_sum;
+  logic                              carry_lost;
+  line_ctx_t                         run_ctx;
+  line_req_t                         run_req;
 
-  assign decide = intake_valid && word_ready;
+  // A run held by the sequencer is queued as soon as a tag is free, ahead of
+  // the next decision, so that it stays in firing order.
+  assign run_push = (own_r.count != '0) && queue_room;
+  assign decide = intake_valid && word_ready && !run_push;
 
   // Swaps are decided on the entry of the bank that is active now
   assign entry_active = entry_of(walk_word[i_bank_active[TABLE_LINE]]);
@@ -361,15 +428,56 @@ module mbf_seq
 
   // A line that continues the group of the newest line takes over its BUSY
   // run, because the newest line will be absorbed without a descriptor.
-  assign place = place_of(entry_used);
+  assign used_place = place_of(entry_used);
   assign tail_open = tail_ctx_r.place.valid && !place_closes(
       tail_ctx_r.place, tail_ctx_r.group_skip
   );
-  assign carry = tail_open && place_follows(place, tail_ctx_r.place, tail_ctx_r.group_skip);
-  assign skip = tail_open && tail_skip_open_r && place_follows(
-      place, tail_ctx_r.place, tail_ctx_r.group_skip
+  assign carry = tail_open && place_follows(used_place, tail_ctx_r.place, tail_ctx_r.group_skip);
+  assign skip_next = tail_open && tail_skip_open_r && place_follows(
+      used_place, tail_ctx_r.place, tail_ctx_r.group_skip
   );
 
+  // --------------------------------------------------------------------------
+  // BUSY runs
+  // --------------------------------------------------------------------------
+  // A reject counts the rejected trigger, then the undecided triggers
+  // recorded behind it. After an accepted trigger they start the new
+  // line's run instead.
+  assign step_count = (RUN_SUM_W)'(1) + (RUN_SUM_W)'(head_overflow.count);
+  assign step_first = '{count: '0, timestamp: head.timestamp, index: index, gaps: head.gaps};
+
+  // The sequencer keeps the run while the queue is empty or its run waits
+  assign to_own = reject && ((own_r.count != '0) || (queue_count_r == '0));
+  assign to_item = reject && !to_own && tail_item_r;
+  assign to_tail = reject && !to_own && !tail_item_r;
+
+  assign own_sum = (RUN_SUM_W)'(own_r.count) + step_count;
+  assign own_lost = to_own && own_sum[REJECT_COUNT_W];
+
+  always_comb begin
+    own_nxt = own_r;
+    if (to_own) begin
+      if (own_r.count == '0) begin
+        own_nxt = step_first;
+      end
+      own_nxt.count = own_lost ? REJECT_MAX : own_sum[REJECT_COUNT_W-1:0];
+    end
+  end
+
+  assign item_sum = (RUN_SUM_W)'(item_count_r) + step_count;
+  assign item_lost = to_item && item_sum[REJECT_COUNT_W];
+  assign item_added = item_lost ? REJECT_MAX - item_count_r : step_count[REJECT_COUNT_W-1:0];
+
+  assign tail_sum = (RUN_SUM_W)'(tail_ctx_r.rejects) + step_count;
+  assign tail_lost = to_tail && tail_sum[REJECT_COUNT_W];
+
+  assign carry_sum  = (RUN_SUM_W)'(carry ? tail_ctx_r.rejects : '0)
+      + (RUN_SUM_W)'(head_overflow.count);
+  assign carry_lost = accept && carry_sum[REJECT_COUNT_W];
+
+  // --------------------------------------------------------------------------
+  // New line or token, and the run item
+  // --------------------------------------------------------------------------
   always_comb begin
     new_ctx           = '0;
     new_ctx.seq       = seq_r;
@@ -379,16 +487,39 @@ module mbf_seq
     new_ctx.banks     = banks;
     new_ctx.cause     = cause;
     new_ctx.adc_gaps  = head.gaps;
-    new_ctx.place     = place;
-    if (carry) begin
-      new_ctx.rejects          = tail_ctx_r.rejects;
+    new_ctx.place     = used_place;
+    new_ctx.rejects   = carry_lost ? REJECT_MAX : carry_sum[REJECT_COUNT_W-1:0];
+    if (carry && (tail_ctx_r.rejects != '0)) begin
       new_ctx.reject_timestamp = tail_ctx_r.reject_timestamp;
       new_ctx.reject_index     = tail_ctx_r.reject_index;
+    end else if (head_overflow.count != '0) begin
+      new_ctx.reject_timestamp = head_overflow.timestamp;
+      new_ctx.reject_index     = walk_nxt;
     end
   end
 
-  assign o_alloc      = accept;
-  assign o_alloc_ctx  = accept ? new_ctx : tail_ctx_r;
+  always_comb begin
+    run_ctx           = '0;
+    run_ctx.seq       = seq_r;
+    run_ctx.index     = own_r.index;
+    run_ctx.timestamp = own_r.timestamp;
+    run_ctx.banks     = i_bank_active;
+    run_ctx.cause     = DROP_BUSY;
+    run_ctx.adc_gaps  = own_r.gaps;
+  end
+
+  assign run_req = '{
+          tag: i_free_tag,
+          index: own_r.index,
+          banks: i_bank_active,
+          timestamp: own_r.timestamp,
+          adc_gaps: own_r.gaps,
+          token: 1'b1
+      };
+
+  assign alloc = accept || run_push;
+  assign o_alloc = alloc;
+  assign o_alloc_ctx = run_push ? run_ctx : (accept ? new_ctx : tail_ctx_r);
   assign o_swap_apply = decide ? apply : '0;
 
   always_ff @(posedge i_clk) begin
@@ -400,6 +531,10 @@ module mbf_seq
       previous_interval_r <= '0;
       tail_ctx_r          <= '0;
       tail_skip_open_r    <= 1'b0;
+      tail_tag_r          <= '0;
+      tail_item_r         <= 1'b0;
+      item_count_r        <= '0;
+      own_r               <= '0;
     end else begin
       if (i_walk_we) begin
         walk_r <= i_walk_wdata;
@@ -407,27 +542,41 @@ module mbf_seq
         walk_r <= walk_nxt;
       end
 
-      if (accept) begin
+      own_r <= own_nxt;
+
+      if (run_push) begin
+        seq_r            <= seq_r + 1'b1;
+        tail_ctx_r       <= run_ctx;
+        tail_skip_open_r <= 1'b0;
+        tail_tag_r       <= i_free_tag;
+        tail_item_r      <= 1'b1;
+        item_count_r     <= own_r.count;
+        own_r            <= '0;
+      end else if (accept) begin
         seq_r            <= seq_r + 1'b1;
         tail_ctx_r       <= new_ctx;
-        tail_skip_open_r <= 1'b1;
+        tail_skip_open_r <= (head_overflow.count == '0);
+        tail_tag_r       <= i_free_tag;
+        tail_item_r      <= 1'b0;
         if (cause == DROP_NONE) begin
-          previous_valid_r <= 1'b1;
-          previous_ts_r    <= head.timestamp;
+          previous_valid_r    <= 1'b1;
+          previous_ts_r       <= head.timestamp;
           previous_interval_r <= interval_nxt;
         end
-      end else if (reject && (queue_count_r != '0)) begin
+      end else if (to_item) begin
+        item_count_r <= item_count_r + item_added;
+      end else if (to_tail) begin
         if (tail_ctx_r.rejects == '0) begin
-          tail_ctx_r.reject_timestamp <= head.timestamp;
-          tail_ctx_r.reject_index     <= index;
+          tail_ctx_r.reject_timestamp <= step_first.timestamp;
+          tail_ctx_r.reject_index     <= step_first.index;
         end
-        if (tail_ctx_r.rejects != REJECT_MAX) begin
-          tail_ctx_r.rejects <= tail_ctx_r.rejects + 1'b1;
-        end
+        tail_ctx_r.rejects <= tail_lost ? REJECT_MAX : tail_sum[REJECT_COUNT_W-1:0];
 
-        // Group places taken by the run, in order from the newest line
-        if (skip) begin
+        // Group places taken by the run, in order from the newest line. An
+        // undecided trigger takes no place and ends the count.
+        if (skip_next) begin
           tail_ctx_r.group_skip <= tail_ctx_r.group_skip + 1'b1;
+          tail_skip_open_r      <= (head_overflow.count == '0);
         end else begin
           tail_skip_open_r <= 1'b0;
         end
@@ -436,7 +585,7 @@ module mbf_seq
   end
 
   // --------------------------------------------------------------------------
-  // Early-trigger flag of the new line
+  // Line events: early flag of a new line, count of a run item
   // --------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -445,13 +594,21 @@ module mbf_seq
       o_trigger_lost  <= 1'b0;
     end else begin
       o_event <= '0;
-      o_event.valid <= accept && (cause == DROP_NONE) && early;
-      o_event.tag <= i_free_tag;
-      o_event.cause <= DROP_NONE;
-      o_event.flags.early_trigger <= 1'b1;
+      if (run_push) begin
+        o_event.valid           <= 1'b1;
+        o_event.tag             <= i_free_tag;
+        o_event.overrange_count <= own_r.count;
+      end else if (to_item) begin
+        o_event.valid           <= (item_added != '0);
+        o_event.tag             <= tail_tag_r;
+        o_event.overrange_count <= item_added;
+      end else begin
+        o_event.valid               <= accept && (cause == DROP_NONE) && early;
+        o_event.tag                 <= i_free_tag;
+        o_event.flags.early_trigger <= 1'b1;
+      end
       o_early_trigger <= accept && (cause == DROP_NONE) && early;
-      o_trigger_lost              <= (i_tx_trigger && i_cfg.enable && intake_full)
-          || (reject && (queue_count_r == '0));
+      o_trigger_lost  <= overflow_lost || own_lost || item_lost || tail_lost || carry_lost;
     end
   end
 
@@ -468,7 +625,9 @@ module mbf_seq
   assign queue_pop   = o_req_valid && i_req_ready;
 
   always_ff @(posedge i_clk) begin
-    if (accept) begin
+    if (run_push) begin
+      queue_r[queue_wr_r] <= run_req;
+    end else if (accept) begin
       queue_r[queue_wr_r] <= '{
           tag: i_free_tag,
           index: index,
@@ -486,13 +645,13 @@ module mbf_seq
       queue_rd_r    <= '0;
       queue_count_r <= '0;
     end else begin
-      if (accept) begin
+      if (alloc) begin
         queue_wr_r <= queue_wr_r + 1'b1;
       end
       if (queue_pop) begin
         queue_rd_r <= queue_rd_r + 1'b1;
       end
-      queue_count_r <= queue_count_r + (QUEUE_PTR_W + 1)'(accept) - (QUEUE_PTR_W + 1)'(queue_pop);
+      queue_count_r <= queue_count_r + (QUEUE_PTR_W + 1)'(alloc) - (QUEUE_PTR_W + 1)'(queue_pop);
     end
   end
 
@@ -504,19 +663,29 @@ module mbf_seq
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  property p_intake_room;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_tx_trigger && i_cfg.enable) |-> !intake_full;
+  property p_trigger_recorded;
+    @(posedge i_clk) disable iff (!i_rst_n) !o_trigger_lost;
   endproperty
-  a_intake_room :
-  assert property (p_intake_room)
-  else $error("mbf_seq: trigger lost, intake full");
+  a_trigger_recorded :
+  assert property (p_trigger_recorded)
+  else $error("mbf_seq: trigger lost, its BUSY run is full");
 
-  property p_busy_has_tail;
-    @(posedge i_clk) disable iff (!i_rst_n) reject |-> (queue_count_r != '0);
+  // A run held by the sequencer means that the queue is empty and no tag is
+  // free, or that the run is being queued
+  property p_own_run_waits;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (own_r.count != '0) |-> ((queue_count_r == '0) && (!i_free_valid || run_push));
   endproperty
-  a_busy_has_tail :
-  assert property (p_busy_has_tail)
-  else $error("mbf_seq: BUSY with no queued line to hold the run");
+  a_own_run_waits :
+  assert property (p_own_run_waits)
+  else $error("mbf_seq: own BUSY run held while it could be queued");
+
+  property p_run_push_alone;
+    @(posedge i_clk) disable iff (!i_rst_n) run_push |-> !decide;
+  endproperty
+  a_run_push_alone :
+  assert property (p_run_push_alone)
+  else $error("mbf_seq: run item queued in a decision cycle");
 
   property p_req_stable;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -563,6 +732,10 @@ module mbf_seq
       reject && queue_count_r != '0 && tail_ctx_r.rejects == '0);
   c_seq_early_trigger :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_early_trigger);
+  c_seq_run_item :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) run_push);
+  c_seq_undecided :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) overflow);
 `endif
 
 endmodule

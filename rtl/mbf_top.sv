@@ -107,6 +107,7 @@ module mbf_top
 
   logic                                        seq_lt_req;
   line_index_t                                 seq_lt_index;
+  logic                                        seq_lt_gnt;
   logic [1:0][63:0]                            seq_lt_rdata;
   logic                                        seq_lt_written;
   logic [1:0][63:0]                            seq_entry0;
@@ -159,6 +160,7 @@ module mbf_top
       .i_sample_count  (sample_count),
       .i_seq_lt_req    (seq_lt_req),
       .i_seq_lt_index  (seq_lt_index),
+      .o_seq_lt_gnt    (seq_lt_gnt),
       .o_seq_lt_rdata  (seq_lt_rdata),
       .o_seq_lt_written(seq_lt_written),
       .o_seq_entry0    (seq_entry0),
@@ -197,6 +199,7 @@ module mbf_top
       .o_event         (line_event[EVENT_SEQ]),
       .o_seq_lt_req    (seq_lt_req),
       .o_seq_lt_index  (seq_lt_index),
+      .i_seq_lt_gnt    (seq_lt_gnt),
       .i_seq_lt_rdata  (seq_lt_rdata),
       .i_seq_lt_written(seq_lt_written),
       .i_seq_entry0    (seq_entry0),

@@ -49,6 +49,8 @@ module tb_mbf_seq #(
   timestamp_t                                       sample_count;
   logic         [GAP_COUNT_W-1:0]                   gap_count;
   logic                                             seq_lt_req;
+  logic                                             seq_lt_gnt;
+  logic                                             setup_read;
   line_index_t                                      seq_lt_index;
   logic         [            1:0][            63:0] seq_lt_rdata;
   logic                                             seq_lt_written;
@@ -95,7 +97,7 @@ module tb_mbf_seq #(
       .o_pslverr       (pslverr),
       .o_irq           (irq),
       .o_cfg           (cfg),
-      .i_lt_req        (1'b0),
+      .i_lt_req        (setup_read),
       .i_lt_bank       (1'b0),
       .i_lt_index      ('0),
       .i_lt_word       ('0),
@@ -117,6 +119,7 @@ module tb_mbf_seq #(
       .i_sample_count  (sample_count),
       .i_seq_lt_req    (seq_lt_req),
       .i_seq_lt_index  (seq_lt_index),
+      .o_seq_lt_gnt    (seq_lt_gnt),
       .o_seq_lt_rdata  (seq_lt_rdata),
       .o_seq_lt_written(seq_lt_written),
       .o_seq_entry0    (seq_entry0),
@@ -155,6 +158,7 @@ module tb_mbf_seq #(
       .o_event         (seq_event),
       .o_seq_lt_req    (seq_lt_req),
       .o_seq_lt_index  (seq_lt_index),
+      .i_seq_lt_gnt    (seq_lt_gnt),
       .i_seq_lt_rdata  (seq_lt_rdata),
       .i_seq_lt_written(seq_lt_written),
       .i_seq_entry0    (seq_entry0),
@@ -303,6 +307,13 @@ module tb_mbf_seq #(
   group_place_t m_tail_place;
   int           m_tail_skip;
   bit           m_tail_skip_open;
+  bit           m_tail_item;
+  int           m_item_count;
+  int           m_own_count;
+  timestamp_t   m_own_ts;
+  int           m_own_index;
+  int           m_own_gaps;
+  int           m_run_items;
   int           m_carries;
   int           m_skips;
   int           m_early_count;
@@ -400,7 +411,7 @@ module tb_mbf_seq #(
       ctx.adc_gaps  = 8'(gaps);
       ctx.place     = place;
       if (carry) begin
-        ctx.rejects          = 8'(m_tail_rejects);
+        ctx.rejects          = REJECT_COUNT_W'(m_tail_rejects);
         ctx.reject_timestamp = m_tail_reject_ts;
         ctx.reject_index     = line_index_t'(m_tail_reject_index);
         if (m_tail_rejects != 0) m_carries++;
@@ -434,14 +445,26 @@ module tb_mbf_seq #(
       m_tail_place     = place;
       m_tail_skip      = 0;
       m_tail_skip_open = 1'b1;
+      m_tail_item      = 1'b0;
+    end else if ((m_own_count != 0) || (m_queue.size() == 0)) begin
+      // Every tag held past the queue: the sequencer keeps the run
+      m_busy_count++;
+      if (m_own_count == 0) begin
+        m_own_ts    = ts;
+        m_own_index = index;
+        m_own_gaps  = gaps;
+      end
+      m_own_count++;
+    end else if (m_tail_item) begin
+      m_busy_count++;
+      m_item_count++;
     end else begin
       m_busy_count++;
-      if (m_queue.size() == 0) fail("test reached BUSY with no queued line");
       if (m_tail_rejects == 0) begin
         m_tail_reject_ts    = ts;
         m_tail_reject_index = index;
       end
-      if (m_tail_rejects < 255) m_tail_rejects++;
+      if (m_tail_rejects < 65535) m_tail_rejects++;
       if (tail_open && m_tail_skip_open && follows(place, m_tail_place, m_tail_skip)) begin
         m_tail_skip++;
         m_skips++;
@@ -451,13 +474,55 @@ module tb_mbf_seq #(
     end
   endfunction
 
+  // The sequencer queues its own run as soon as a tag is free
+  function automatic void model_run_push();
+    int        tag;
+    line_ctx_t ctx;
+    line_req_t r;
+    tag = lowest_free();
+    if ((m_own_count == 0) || (tag < 0) || (m_queue.size() >= 4)) return;
+    m_busy[tag]   = 1'b1;
+    ctx           = '0;
+    ctx.seq       = seq_num_t'(m_seq);
+    ctx.index     = line_index_t'(m_own_index);
+    ctx.timestamp = m_own_ts;
+    ctx.banks     = m_active;
+    ctx.cause     = DROP_BUSY;
+    ctx.adc_gaps  = GAP_COUNT_W'(m_own_gaps);
+    m_seq++;
+    r.tag       = line_tag_t'(tag);
+    r.index     = ctx.index;
+    r.banks     = ctx.banks;
+    r.timestamp = ctx.timestamp;
+    r.adc_gaps  = ctx.adc_gaps;
+    r.token     = 1'b1;
+    m_queue.push_back(r);
+    m_alloc_expected.push_back(ctx);
+    m_tag_early[tag] = 1'b0;
+    m_tail_valid     = 1'b1;
+    m_tail_tag       = tag;
+    m_tail_item      = 1'b1;
+    m_tail_place     = '0;
+    m_tail_rejects   = 0;
+    m_tail_skip      = 0;
+    m_tail_skip_open = 1'b0;
+    m_item_count     = m_own_count;
+    m_own_count      = 0;
+    m_run_items++;
+  endfunction
+
   // --------------------------------------------------------------------------
   // Allocation monitor
   // --------------------------------------------------------------------------
   int alloc_count = 0;
+  bit m_unmodelled = 1'b0;
+  int m_unmodelled_tags[$];
 
   always @(negedge clk) begin
-    if (rst_n && alloc) begin
+    if (rst_n && alloc && m_unmodelled) begin
+      m_unmodelled_tags.push_back(int'(free_tag));
+      alloc_count++;
+    end else if (rst_n && alloc) begin
       if (m_alloc_expected.size() == 0) begin
         fail("unexpected allocation");
       end else begin
@@ -693,6 +758,7 @@ module tb_mbf_seq #(
     @(posedge clk);
     release_valid[0] <= 1'b0;
     m_busy[tag] = 1'b0;
+    model_run_push();
   endtask
 
   // Releases every tag that is busy and no longer queued
@@ -711,9 +777,20 @@ module tb_mbf_seq #(
 
   task automatic check_tail();
     @(negedge clk);
-    if (m_tail_valid) begin
+    if (m_tail_valid && m_tail_item) begin
+      if ((line_ctx[m_tail_tag].rejects !== '0)
+          || (line_status[m_tail_tag].overrange_count !== OVR_COUNT_W'(m_item_count))) begin
+        fail($sformatf(
+             "run item tag %0d count %0d rejects %0d, expected %0d",
+             m_tail_tag,
+             line_status[m_tail_tag].overrange_count,
+             line_ctx[m_tail_tag].rejects,
+             m_item_count
+             ));
+      end
+    end else if (m_tail_valid) begin
       line_ctx_t ctx = line_ctx[m_tail_tag];
-      if (ctx.rejects !== 8'(m_tail_rejects)) begin
+      if (ctx.rejects !== REJECT_COUNT_W'(m_tail_rejects)) begin
         fail($sformatf("tag %0d rejects %0d, expected %0d", m_tail_tag, ctx.rejects, m_tail_rejects
              ));
       end else if ((m_tail_rejects != 0) && ((ctx.reject_timestamp !== m_tail_reject_ts)
@@ -736,6 +813,9 @@ module tb_mbf_seq #(
            "banks %b pending %b, expected %b %b", bank_active, swap_pending, m_active, m_pending));
     end
     if (m_alloc_expected.size() != 0) fail("expected allocation did not happen");
+    if (u_seq.own_r.count !== REJECT_COUNT_W'(m_own_count)) begin
+      fail($sformatf("own run %0d, expected %0d", u_seq.own_r.count, m_own_count));
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -859,6 +939,11 @@ module tb_mbf_seq #(
     m_tail_skip      = 0;
     m_tail_rejects   = 0;
     m_tail_skip_open = 1'b0;
+    m_tail_item      = 1'b0;
+    m_item_count     = 0;
+    m_own_count      = 0;
+    m_run_items      = 0;
+    setup_read       = 1'b0;
     m_carries        = 0;
     m_skips          = 0;
     m_early_count    = 0;
@@ -1279,6 +1364,173 @@ module tb_mbf_seq #(
       end
       $display("INFO tb_mbf_seq group runs: %0d carried, %0d places skipped", m_carries, m_skips);
       if (m_carries == 0 || m_skips == 0) fail("no BUSY run carried or skipped in a group");
+    end
+
+    // ------------------------------------------------------------------------
+    // Every tag held past the queue: the rejects form a run of the sequencer,
+    // queued as a run item once a tag is free, and later rejects extend it
+    // ------------------------------------------------------------------------
+    set_enable(1'b0);
+    for (int i = 0; i < 8; i++) write_entry(!m_active[TABLE_LINE], i, plain(40 + i));
+    request_swap(4'b0001, 4'b0000);
+    set_frame(8);
+    set_enable(1'b1);
+    for (int round = 0; round < 3; round++) begin
+      drain();
+      for (int held = 0; held < LINE_TAGS; held++) begin
+        fire(table_model[m_active[TABLE_LINE]][m_walk].desc);
+        pop_one();
+      end
+      repeat (round + 2) fire(table_model[m_active[TABLE_LINE]][m_walk].desc);
+      if (u_seq.own_r.count != REJECT_COUNT_W'(round + 2)) fail("own run not counted");
+      free_tag_of($urandom_range(0, LINE_TAGS - 1));
+      repeat (3) @(posedge clk);
+      check_tail();
+      // Rejects while the run item is the newest queued item
+      repeat (round + 1) fire(table_model[m_active[TABLE_LINE]][m_walk].desc);
+      // The line after the run item
+      release_done();
+      fire(table_model[m_active[TABLE_LINE]][m_walk].desc);
+      pop_one();
+      pop_one();
+    end
+    drain();
+    $display("INFO tb_mbf_seq run items: %0d", m_run_items);
+    if (m_run_items != 3) fail("run items missing");
+
+    // ------------------------------------------------------------------------
+    // Line setup holds the table while triggers come in every cycle: the
+    // triggers that find the intake full count into the run behind the
+    // trigger ahead of them, and none is lost
+    // ------------------------------------------------------------------------
+    for (int round = 0; round < 4; round++) begin
+      int start_walk;
+      int decides_start;
+      int overflows;
+      int total;
+      int first_index;
+      timestamp_t first_ts;
+      bit hold_tags = (round >= 2);
+      drain();
+      if (hold_tags) begin
+        // Every tag held past the queue, so the run is the sequencer's own
+        for (int held = 0; held < LINE_TAGS; held++) begin
+          fire(table_model[m_active[TABLE_LINE]][m_walk].desc);
+          pop_one();
+        end
+      end else begin
+        repeat (4) fire(table_model[m_active[TABLE_LINE]][m_walk].desc);
+      end
+      start_walk    = m_walk;
+      decides_start = decide_count;
+      overflows     = 0;
+      total         = 30 + 20 * round;
+      // Descriptors outside the table, so every decision is a SEQUENCE reject
+      @(posedge clk);
+      for (int n = 0; n < total; n++) begin
+        tx_trigger <= 1'b1;
+        tx_desc    <= tx_desc_t'(250);
+        gap_count  <= 8'(n);
+        setup_read <= (n >= 3 + round) && (n < 19 + round);
+        @(negedge clk);
+        if (n == 0) begin
+          first_ts    = sample_count;
+          first_index = m_walk;
+        end
+        if (u_seq.overflow) overflows++;
+        if (u_seq.o_seq_lt_req && u_seq.i_seq_lt_gnt && setup_read) fail("sequencer read during setup");
+        @(posedge clk);
+      end
+      tx_trigger <= 1'b0;
+      setup_read <= 1'b0;
+      repeat (8) @(posedge clk);
+      @(negedge clk);
+      m_busy_count += total;
+      for (int d = 0; d < decide_count - decides_start; d++) m_walk = (m_walk + 1) % m_frame_len;
+      if (decide_count - decides_start + overflows != total) begin
+        fail($sformatf("setup storm: %0d decided and %0d undecided of %0d", decide_count - decides_start,
+                       overflows, total));
+      end
+      if (overflows == 0) fail("setup storm: no trigger found the intake full");
+      if (hold_tags) begin
+        if (u_seq.own_r.count !== REJECT_COUNT_W'(total) || u_seq.own_r.timestamp !== first_ts
+            || u_seq.own_r.index !== line_index_t'(first_index)) begin
+          fail($sformatf("setup storm: own run %0d, expected %0d", u_seq.own_r.count, total));
+        end
+        m_own_count = total;
+        m_own_ts    = first_ts;
+        m_own_index = first_index;
+        m_own_gaps  = 0;
+        release_done();
+      end else begin
+        if (m_tail_rejects == 0) begin
+          m_tail_reject_ts    = first_ts;
+          m_tail_reject_index = first_index;
+        end
+        m_tail_rejects += total;
+        m_tail_skip_open = 1'b0;
+      end
+      $display("INFO tb_mbf_seq setup storm %0d: %0d triggers, %0d undecided, walk %0d to %0d",
+               round, total, overflows, start_walk, m_walk);
+      check_tail();
+    end
+    drain();
+
+    // A storm with the queue drained in every cycle: the undecided triggers
+    // start the run of the line or token accepted ahead of them. Counted
+    // without the model: every trigger is an item or in exactly one run.
+    begin
+      int total = 40;
+      int runs  = 0;
+      int own   = 0;
+      int items = 0;
+      int undecided = 0;
+      m_unmodelled = 1'b1;
+      m_unmodelled_tags.delete();
+      @(posedge clk);
+      req_ready <= 1'b1;
+      for (int n = 0; n < total; n++) begin
+        tx_trigger <= 1'b1;
+        tx_desc    <= tx_desc_t'(250);
+        setup_read <= (n >= 2) && (n < 18);
+        @(negedge clk);
+        if (u_seq.overflow) undecided++;
+        @(posedge clk);
+      end
+      tx_trigger <= 1'b0;
+      setup_read <= 1'b0;
+      repeat (8) @(posedge clk);
+      @(negedge clk);
+      foreach (m_unmodelled_tags[i]) runs += int'(line_ctx[m_unmodelled_tags[i]].rejects);
+      own   = int'(u_seq.own_r.count);
+      items = m_unmodelled_tags.size();
+      $display("INFO tb_mbf_seq drained storm: %0d triggers, %0d items, %0d in runs, %0d in the own run, %0d undecided",
+               total, items, runs, own, undecided);
+      if (items + runs + own != total) fail("drained storm: triggers not accounted for");
+      if (runs == 0 || undecided == 0) fail("drained storm: no run after an accepted trigger");
+      // Releasing a tag queues the own run, which the queue drains at once
+      for (int i = 0; i < items; i++) free_tag_of(m_unmodelled_tags[i]);
+      repeat (4) @(posedge clk);
+      req_ready <= 1'b0;
+      @(negedge clk);
+      if (u_seq.own_r.count != 0 || req_valid) fail("drained storm: own run not queued");
+      if (own != 0) begin
+        if (m_unmodelled_tags.size() != items + 1) fail("drained storm: no run item");
+        else if (line_status[m_unmodelled_tags[items]].overrange_count != OVR_COUNT_W'(own)) begin
+          fail("drained storm: run item count");
+        end
+        free_tag_of(m_unmodelled_tags[items]);
+        m_seq++;
+      end
+      m_unmodelled = 1'b0;
+      foreach (m_busy[t]) m_busy[t] = 1'b0;
+      m_busy_count += runs + own;
+      m_token_count[DROP_SEQUENCE] += items;
+      m_seq += items;
+      m_walk = int'(walk_pos);
+      m_tail_valid = 1'b0;
+      m_tail_place = '0;
+      check_tail();
     end
 
     // ------------------------------------------------------------------------
