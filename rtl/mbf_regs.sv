@@ -50,6 +50,7 @@ module mbf_regs
     input  logic                                            i_seq_lt_req,
     input  line_index_t                                     i_seq_lt_index,
     output logic                                            o_seq_lt_gnt,
+    output logic                                            o_seq_yield,
     output logic         [           1:0][            63:0] o_seq_lt_rdata,
     output logic                                            o_seq_lt_written,
     output logic         [           1:0][            63:0] o_seq_entry0,
@@ -657,6 +658,7 @@ module mbf_regs
       .i_seq_lt_req    (i_seq_lt_req),
       .i_seq_lt_index  (i_seq_lt_index),
       .o_seq_lt_gnt    (o_seq_lt_gnt),
+      .o_seq_yield     (o_seq_yield),
       .o_seq_lt_rdata  (o_seq_lt_rdata),
       .o_seq_lt_written(o_seq_lt_written),
       .o_seq_entry0    (o_seq_entry0)

@@ -35,6 +35,7 @@ module mbf_regs_ram
     input  logic                               i_seq_lt_req,
     input  line_index_t                        i_seq_lt_index,
     output logic                               o_seq_lt_gnt,
+    output logic                               o_seq_yield,
     output logic        [           1:0][63:0] o_seq_lt_rdata,
     output logic                               o_seq_lt_written,
     output logic        [           1:0][63:0] o_seq_entry0
@@ -46,6 +47,7 @@ module mbf_regs_ram
   localparam int NORMAL_DEPTH = 1024;
   localparam int DEAD_BIT = 63;
   localparam int Z_LSB = 32;
+  localparam logic [2:0] SEQ_YIELD_WAIT = 3'd4;
 
   localparam logic [1:0] GEO_X = 2'd0;
   localparam logic [1:0] GEO_Z = 2'd1;
@@ -103,6 +105,23 @@ module mbf_regs_ram
   assign o_seq_lt_gnt = i_seq_lt_req && !i_lt_req;
   assign lt_apb_gnt = i_apb_req && !i_apb_geo && !i_seq_lt_req
       && !(o_lt_gnt && (i_lt_bank == apb_bank)) && !(walk_write && i_lt_req);
+  // A register access to the line table that has waited four cycles makes
+  // the sequencer pause its reads, so that a trigger storm cannot hold the
+  // register bus past its wait-state bound.
+  logic [2:0] apb_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      apb_wait_r <= '0;
+    end else if (i_apb_req && !i_apb_geo && !lt_apb_gnt) begin
+      apb_wait_r <= (apb_wait_r == SEQ_YIELD_WAIT) ? apb_wait_r : apb_wait_r + 1'b1;
+    end else begin
+      apb_wait_r <= '0;
+    end
+  end
+
+  assign o_seq_yield = (apb_wait_r == SEQ_YIELD_WAIT);
+
   assign lt_wdata = {i_apb_wdata, i_apb_wdata};
   assign lt_wmask = apb_half ? {strobe_mask, 32'h0} : {32'h0, strobe_mask};
 

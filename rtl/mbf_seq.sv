@@ -7,7 +7,9 @@ module mbf_seq
 #(
     parameter bit HAS_COMPOUND = 1'b1,
     parameter bit HAS_TAP      = 1'b1,
-    parameter bit HAS_WAVE_TX  = 1'b1
+    parameter bit HAS_WAVE_TX  = 1'b1,
+    // Covers the decisions lost to one line setup at a trigger per cycle
+    parameter int INTAKE_DEPTH = 20
 ) (
     input  logic                                i_clk,
     input  logic                                i_rst_n,
@@ -34,6 +36,7 @@ module mbf_seq
     output logic                                o_seq_lt_req,
     output line_index_t                         o_seq_lt_index,
     input  logic                                i_seq_lt_gnt,
+    input  logic                                i_seq_yield,
     input  logic        [            1:0][63:0] i_seq_lt_rdata,
     input  logic                                i_seq_lt_written,
     input  logic        [            1:0][63:0] i_seq_entry0,
@@ -53,8 +56,8 @@ module mbf_seq
     output logic        [            2:0]       o_options
 );
 
-  localparam int INTAKE_DEPTH = 4;
   localparam int INTAKE_PTR_W = $clog2(INTAKE_DEPTH);
+  localparam logic [INTAKE_PTR_W-1:0] INTAKE_LAST = INTAKE_PTR_W'(INTAKE_DEPTH - 1);
   localparam int QUEUE_DEPTH = 4;
   localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam logic [TIME_W-1:0] SWITCH_CYCLES = 16;
@@ -170,7 +173,7 @@ module mbf_seq
   assign intake_full     = (intake_count_r == (INTAKE_PTR_W + 1)'(INTAKE_DEPTH));
   assign intake_valid    = (intake_count_r != '0);
   assign intake_push     = i_tx_trigger && i_cfg.enable && !intake_full;
-  assign intake_newest   = intake_wr_r - 1'b1;
+  assign intake_newest   = (intake_wr_r == '0) ? INTAKE_LAST : intake_wr_r - 1'b1;
   assign head            = intake_r[intake_rd_r];
   assign head_overflow   = overflow_r[intake_rd_r];
   assign newest_overflow = overflow_r[intake_newest].count;
@@ -204,10 +207,10 @@ module mbf_seq
       intake_count_r <= '0;
     end else begin
       if (intake_push) begin
-        intake_wr_r <= intake_wr_r + 1'b1;
+        intake_wr_r <= (intake_wr_r == INTAKE_LAST) ? '0 : intake_wr_r + 1'b1;
       end
       if (decide) begin
-        intake_rd_r <= intake_rd_r + 1'b1;
+        intake_rd_r <= (intake_rd_r == INTAKE_LAST) ? '0 : intake_rd_r + 1'b1;
       end
       intake_count_r <= intake_count_r + (INTAKE_PTR_W + 1)'(intake_push)
           - (INTAKE_PTR_W + 1)'(decide);
@@ -265,7 +268,7 @@ module mbf_seq
   end
 
   assign word_ready     = read_hit || hold_valid_r || one_hit;
-  assign o_seq_lt_req   = decide || !word_ready;
+  assign o_seq_lt_req   = decide || (!word_ready && !i_seq_yield);
   assign o_seq_lt_index = decide ? walk_ahead : walk_r;
 
   // A write to word 0 of the walk entry in the read-data cycle is merged into
@@ -372,7 +375,7 @@ module mbf_seq
   // A run held by the sequencer is queued as soon as a tag is free, ahead of
   // the next decision, so that it stays in firing order.
   assign run_push = (own_r.count != '0) && queue_room;
-  assign decide = intake_valid && word_ready && !run_push;
+  assign decide = intake_valid && word_ready && !run_push && !i_seq_yield;
 
   // Swaps are decided on the entry of the bank that is active now
   assign entry_active = entry_of(walk_word[i_bank_active[TABLE_LINE]]);

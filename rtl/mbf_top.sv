@@ -108,6 +108,7 @@ module mbf_top
   logic                                        seq_lt_req;
   line_index_t                                 seq_lt_index;
   logic                                        seq_lt_gnt;
+  logic                                        seq_yield;
   logic [1:0][63:0]                            seq_lt_rdata;
   logic                                        seq_lt_written;
   logic [1:0][63:0]                            seq_entry0;
@@ -161,6 +162,7 @@ module mbf_top
       .i_seq_lt_req    (seq_lt_req),
       .i_seq_lt_index  (seq_lt_index),
       .o_seq_lt_gnt    (seq_lt_gnt),
+      .o_seq_yield     (seq_yield),
       .o_seq_lt_rdata  (seq_lt_rdata),
       .o_seq_lt_written(seq_lt_written),
       .o_seq_entry0    (seq_entry0),
@@ -200,6 +202,7 @@ module mbf_top
       .o_seq_lt_req    (seq_lt_req),
       .o_seq_lt_index  (seq_lt_index),
       .i_seq_lt_gnt    (seq_lt_gnt),
+      .i_seq_yield     (seq_yield),
       .i_seq_lt_rdata  (seq_lt_rdata),
       .i_seq_lt_written(seq_lt_written),
       .i_seq_entry0    (seq_entry0),

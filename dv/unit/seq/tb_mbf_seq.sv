@@ -16,6 +16,7 @@ module tb_mbf_seq #(
   localparam int FIRING_INTERVAL = 17;
   localparam int LOAD_ROUNDS = 4;
   localparam int LOAD_WRITES = 160;
+  localparam int INTAKE_WAIT = 40;
 
   // --------------------------------------------------------------------------
   // DUT: register file, sequencer and context store as the top connects them
@@ -50,6 +51,7 @@ module tb_mbf_seq #(
   logic         [GAP_COUNT_W-1:0]                   gap_count;
   logic                                             seq_lt_req;
   logic                                             seq_lt_gnt;
+  logic                                             seq_yield;
   logic                                             setup_read;
   line_index_t                                      seq_lt_index;
   logic         [            1:0][            63:0] seq_lt_rdata;
@@ -120,6 +122,7 @@ module tb_mbf_seq #(
       .i_seq_lt_req    (seq_lt_req),
       .i_seq_lt_index  (seq_lt_index),
       .o_seq_lt_gnt    (seq_lt_gnt),
+      .o_seq_yield     (seq_yield),
       .o_seq_lt_rdata  (seq_lt_rdata),
       .o_seq_lt_written(seq_lt_written),
       .o_seq_entry0    (seq_entry0),
@@ -159,6 +162,7 @@ module tb_mbf_seq #(
       .o_seq_lt_req    (seq_lt_req),
       .o_seq_lt_index  (seq_lt_index),
       .i_seq_lt_gnt    (seq_lt_gnt),
+      .i_seq_yield     (seq_yield),
       .i_seq_lt_rdata  (seq_lt_rdata),
       .i_seq_lt_written(seq_lt_written),
       .i_seq_entry0    (seq_entry0),
@@ -1424,14 +1428,15 @@ module tb_mbf_seq #(
       start_walk    = m_walk;
       decides_start = decide_count;
       overflows     = 0;
-      total         = 30 + 20 * round;
+      total         = 60 + 20 * round;
       // Descriptors outside the table, so every decision is a SEQUENCE reject
       @(posedge clk);
       for (int n = 0; n < total; n++) begin
         tx_trigger <= 1'b1;
         tx_desc    <= tx_desc_t'(250);
         gap_count  <= 8'(n);
-        setup_read <= (n >= 3 + round) && (n < 19 + round);
+        // Setup reads of 16 cycles at a closer spacing than the block's
+        setup_read <= (n >= 3 + round) && (((n - 3 - round) % 24) < 16);
         @(negedge clk);
         if (n == 0) begin
           first_ts    = sample_count;
@@ -1443,7 +1448,7 @@ module tb_mbf_seq #(
       end
       tx_trigger <= 1'b0;
       setup_read <= 1'b0;
-      repeat (8) @(posedge clk);
+      repeat (INTAKE_WAIT) @(posedge clk);
       @(negedge clk);
       m_busy_count += total;
       for (int d = 0; d < decide_count - decides_start; d++) m_walk = (m_walk + 1) % m_frame_len;
@@ -1480,7 +1485,7 @@ module tb_mbf_seq #(
     // start the run of the line or token accepted ahead of them. Counted
     // without the model: every trigger is an item or in exactly one run.
     begin
-      int total = 40;
+      int total = 60;
       int runs  = 0;
       int own   = 0;
       int items = 0;
@@ -1492,14 +1497,14 @@ module tb_mbf_seq #(
       for (int n = 0; n < total; n++) begin
         tx_trigger <= 1'b1;
         tx_desc    <= tx_desc_t'(250);
-        setup_read <= (n >= 2) && (n < 18);
+        setup_read <= (n >= 2) && (((n - 2) % 24) < 16);
         @(negedge clk);
         if (u_seq.overflow) undecided++;
         @(posedge clk);
       end
       tx_trigger <= 1'b0;
       setup_read <= 1'b0;
-      repeat (8) @(posedge clk);
+      repeat (INTAKE_WAIT) @(posedge clk);
       @(negedge clk);
       foreach (m_unmodelled_tags[i]) runs += int'(line_ctx[m_unmodelled_tags[i]].rejects);
       own   = int'(u_seq.own_r.count);
@@ -1531,6 +1536,62 @@ module tb_mbf_seq #(
       m_tail_valid = 1'b0;
       m_tail_place = '0;
       check_tail();
+    end
+
+    // ------------------------------------------------------------------------
+    // Register writes to the shadow bank during a trigger in every cycle: the
+    // sequencer pauses for each write, whose wait stays within its bound
+    // (checked by the register file's assertion), and every trigger is
+    // counted in the newest line's run
+    // ------------------------------------------------------------------------
+    begin
+      int total = 400;
+      int decides_start;
+      int overflows = 0;
+      int pauses = 0;
+      int first_index;
+      timestamp_t first_ts;
+      drain();
+      repeat (4) fire(table_model[m_active[TABLE_LINE]][m_walk].desc);
+      decides_start = decide_count;
+      fork
+        begin
+          @(posedge clk);
+          for (int n = 0; n < total; n++) begin
+            tx_trigger <= 1'b1;
+            tx_desc    <= tx_desc_t'(250);
+            @(negedge clk);
+            if (n == 0) begin
+              first_ts    = sample_count;
+              first_index = m_walk;
+            end
+            if (u_seq.overflow) overflows++;
+            if (seq_yield) pauses++;
+            @(posedge clk);
+          end
+          tx_trigger <= 1'b0;
+        end
+        begin
+          repeat (20) @(posedge clk);
+          load_shadow(40);
+        end
+      join
+      repeat (INTAKE_WAIT) @(posedge clk);
+      @(negedge clk);
+      for (int d = 0; d < decide_count - decides_start; d++) m_walk = (m_walk + 1) % m_frame_len;
+      if (decide_count - decides_start + overflows != total) fail("write storm: triggers not accounted for");
+      if (pauses == 0) fail("write storm: the sequencer never paused for a write");
+      if (m_tail_rejects == 0) begin
+        m_tail_reject_ts    = first_ts;
+        m_tail_reject_index = first_index;
+      end
+      m_tail_rejects += total;
+      m_tail_skip_open = 1'b0;
+      m_busy_count += total;
+      $display("INFO tb_mbf_seq write storm: %0d triggers, %0d undecided, %0d pause cycles",
+               total, overflows, pauses);
+      check_tail();
+      drain();
     end
 
     // ------------------------------------------------------------------------
