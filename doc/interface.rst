@@ -516,7 +516,10 @@ so that the macro's late read data never feeds logic outside the register file.
 Geometry data and the sequencer's word 0 are valid one cycle after the grant.
 
 A table write is never granted in a cycle in which the sequencer asks to read,
-whether or not its read is granted. When a write to word 0 of the entry the
+whether or not its read is granted. A register access to the line table that
+has waited four cycles makes the sequencer stop asking, without a decision,
+until the access is granted, so a trigger in every cycle cannot hold the
+register bus. When a write to word 0 of the entry the
 sequencer addresses lands in the cycle its data is valid, the data carries the
 written bytes. The register file flags every write that lands on word 0 of that
 entry in either bank (o_seq_lt_written), and no other write.
@@ -591,7 +594,7 @@ The outcomes below hold wherever two requests meet on one register or table.
 A trigger is a one-cycle pulse of i_tx_trigger with the transmit descriptor
 index on i_tx_desc. Triggers while CTRL.ENABLE is 0 are ignored and produce no
 descriptor. A trigger taken while enabled is stamped with i_sample_count and
-i_gap_count of that cycle and placed in a four-entry intake queue. It is
+i_gap_count of that cycle and placed in a 20-entry intake queue. It is
 decided even if the block is disabled before its turn.
 
 The sequencer decides the oldest trigger of the intake in every cycle in which
@@ -609,9 +612,11 @@ not kept, and two cycles after reset, after a WALK_POS write, and after a
 register write to word 0 of the walk entry that lands in a cycle without a
 decision. It also waits while a line setup reads the line table. Those are 16
 consecutive cycles per setup, so decisions stop for at most 17 cycles and then
-go on one per cycle. Setups start at least 121 cycles apart. A decision
-further waits one cycle whenever the sequencer queues a run item of its own
-(section 6.5).
+go on one per cycle. Setups start at least 121 cycles apart, and the firing
+queue does not move while a setup reads the table. A decision further waits
+one cycle whenever the sequencer queues a run item of its own (section 6.5),
+and while the sequencer pauses for a register access to the line table that
+has waited four cycles (section 5.4.5).
 
 A trigger that finds the intake full is not decided. It is counted as BUSY
 and recorded behind the newest trigger in the intake, and it is counted into
@@ -619,14 +624,16 @@ a BUSY run in the cycle in which that trigger is decided, right after it
 (section 6.5). An undecided trigger reads no table entry, so it takes no walk
 step, no group place and no swap. The walk therefore falls behind the
 transmitter by one entry for each undecided trigger, and section 6.2 brings it
-back within one frame of SEQUENCE tokens. While triggers are at least 8 cycles
-apart, FRAME_LEN does not change while the block is enabled and ENABLE is set
-no sooner than the third cycle after a WALK_POS write, the intake never
-overflows and every trigger is decided. The register rules and separate APB
-transfers ensure the last two conditions. At any spacing down to one trigger
-per cycle, every trigger is a line, a drop token or a member of a BUSY run, and
-line setup keeps its bound of section 4.4. Register access to the line table
-waits while the sequencer reads in every cycle.
+back within one frame of SEQUENCE tokens. A trigger goes undecided only when
+20 triggers wait in the intake. A burst of at most 20 triggers that finds the
+intake empty is therefore decided in full at any spacing, and so are triggers
+at least two cycles apart, provided that FRAME_LEN does not change while the
+block is enabled and that ENABLE is set no sooner than the third cycle after a
+WALK_POS write. The register rules and separate APB transfers ensure these two
+conditions. At any spacing down to one trigger per cycle, every trigger is a
+line, a drop token or a member of a BUSY run, line setup keeps its bound of
+section 4.4, and register access keeps the wait-state bounds of section
+5.2.1.
 
 Line-table writes do not hold up decisions. A write to word 0 of the walk entry
 of either bank that lands while the word is being read is merged into it.
