@@ -792,10 +792,11 @@ run. An undecided trigger has no entry, so it ends the counting. A run of the
 sequencer counts no group places.
 
 The one case in which a trigger is lost, with no descriptor, is a reject that
-finds its run at 65,535 triggers. It sets EVENTS.TRIGGER_LOST and fails an
-assertion in simulation. This takes more than 65,535 rejected triggers in one
-run, for example a trigger in every cycle for over a millisecond while one
-line holds the front or while all tags are held.
+finds its run at 65,535 triggers, or an undecided trigger that finds 65,535
+undecided triggers behind the newest intake entry. It sets EVENTS.TRIGGER_LOST
+and fails an assertion in simulation. This takes more than 65,535 rejected
+triggers in one run, for example a trigger in every cycle for over a
+millisecond while one line holds the front or while all tags are held.
 
 6.6 Compounding groups
 ----------------------

@@ -148,11 +148,30 @@ output. The read address is computed from the walk position register alone,
 so no path runs from the table output back to the table address. The word of
 the walk position is held in a register while no trigger waits, and the word
 of the restart target is kept from the last decision made there while the
-sequencer reads in every cycle. The intake queue absorbs the cycle that a
-restart to another target costs and the two cycles of a new read after reset,
-a WALK_POS write or a register write to the walk entry. The path from the
-table output through the restart and mismatch checks and the configuration
-checks to the walk, queue and context registers is one cycle long.
+sequencer asks for the table in every cycle. The intake queue absorbs the
+cycle that a restart to another target costs and the two cycles of a new read
+after reset, a WALK_POS write or a register write to the walk entry. The path
+from the table output through the restart and mismatch checks and the
+configuration checks to the walk, queue and context registers is one cycle
+long.
+
+The delay engine's setup reads take the line table ahead of the sequencer, so
+a setup never waits for a trigger storm. The sequencer's read then comes back
+with its grant low and is asked for again. The register file also raises a
+pause request once a register access to the line table has waited four
+cycles, and the sequencer stops asking until the access is granted. The
+20-entry intake covers the 17 cycles that one setup costs the decisions at a
+trigger per cycle. Each intake entry carries a count and the first timestamp
+of the triggers that found the intake full behind it. They are added to the
+BUSY run in the cycle in which the entry is decided, without a table read,
+so the walk does not move for them.
+
+A run that finds the firing queue empty is held in the sequencer (count,
+first timestamp, index and gap count). It is queued as a token with cause
+BUSY as soon as a tag is free, ahead of the next decision. The token's own
+descriptor is the BUSY descriptor, and the DMA needs no change for it: its
+count reaches the status of the token's tag through the sequencer's line
+event, one event for the run so far and one for each later reject.
 
 2.5 Back-end latency
 --------------------
