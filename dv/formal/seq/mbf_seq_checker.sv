@@ -4,7 +4,9 @@
 
 module mbf_seq_checker
   import mbf_pkg::*;
-(
+#(
+    parameter int INTAKE_DEPTH = 4
+) (
     input logic                         i_clk,
     input logic                         i_rst_n,
     // Sequencer ports
@@ -21,6 +23,10 @@ module mbf_seq_checker
     input logic                         i_alloc,
     input line_ctx_t                    i_alloc_ctx,
     input logic                         i_seq_lt_written,
+    input logic                         i_seq_lt_req,
+    input logic                         i_seq_lt_gnt,
+    input logic                         i_seq_yield,
+    input line_event_t                  i_event,
     input logic                         i_walk_we,
     input logic                         i_trigger_lost,
     input logic       [            2:0] i_queue_count,
@@ -33,19 +39,30 @@ module mbf_seq_checker
     input logic                         i_lossless
 );
 
-  logic       [               2:0] intake_count;
+  logic       [               4:0] intake_count;
   tx_desc_t                        head_desc;
   timestamp_t                      head_timestamp;
   logic       [   GAP_COUNT_W-1:0] head_gaps;
   logic       [               2:0] model_count;
   line_req_t                       model_head;
   logic                            model_pop;
+  logic                            run_push;
   logic       [REJECT_COUNT_W-1:0] rejects;
   timestamp_t                      reject_timestamp;
+  logic       [REJECT_COUNT_W-1:0] own_count;
+  timestamp_t                      own_timestamp;
+  logic                            item;
+  line_tag_t                       item_tag;
+  logic       [REJECT_COUNT_W-1:0] item_count;
+  logic                            count_event;
+  line_tag_t                       count_tag;
+  logic       [REJECT_COUNT_W-1:0] count_value;
   logic                            lost;
   seq_num_t                        accepted;
 
-  mbf_seq_shadow u_shadow (
+  mbf_seq_shadow #(
+      .DEPTH(INTAKE_DEPTH)
+  ) u_shadow (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_trigger         (i_tx_trigger && i_enable),
@@ -54,6 +71,7 @@ module mbf_seq_checker
       .i_gap_count       (i_gap_count),
       .i_decide          (i_decide),
       .i_carry           (i_carry),
+      .i_free_valid      (i_free_valid),
       .i_alloc           (i_alloc),
       .i_alloc_tag       (i_free_tag),
       .i_alloc_ctx       (i_alloc_ctx),
@@ -65,8 +83,17 @@ module mbf_seq_checker
       .o_queue_count     (model_count),
       .o_queue_head      (model_head),
       .o_queue_pop       (model_pop),
+      .o_run_push        (run_push),
       .o_rejects         (rejects),
       .o_reject_timestamp(reject_timestamp),
+      .o_own_count       (own_count),
+      .o_own_timestamp   (own_timestamp),
+      .o_item            (item),
+      .o_item_tag        (item_tag),
+      .o_item_count      (item_count),
+      .o_count_event     (count_event),
+      .o_count_tag       (count_tag),
+      .o_count_value     (count_value),
       .o_lost            (lost),
       .o_accepted        (accepted)
   );
@@ -80,20 +107,34 @@ module mbf_seq_checker
   a_decide_has_trigger :
   assert property (p_decide_has_trigger);
 
+  property p_push_alone;
+    @(posedge i_clk) disable iff (!i_rst_n) run_push |-> !i_decide;
+  endproperty
+  a_push_alone :
+  assert property (p_push_alone);
+
   property p_alloc_decided;
-    @(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> i_decide && i_free_valid
-        && (model_count != 3'd4);
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc == (run_push || (i_decide && i_free_valid && (model_count != 3'd4)));
   endproperty
   a_alloc_decided :
   assert property (p_alloc_decided);
 
   property p_accept_head;
     @(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc |-> (i_alloc_ctx.tx_desc == head_desc) && (i_alloc_ctx.timestamp == head_timestamp)
-        && (i_alloc_ctx.adc_gaps == head_gaps);
+    (i_alloc && !run_push) |-> (i_alloc_ctx.tx_desc == head_desc)
+        && (i_alloc_ctx.timestamp == head_timestamp) && (i_alloc_ctx.adc_gaps == head_gaps);
   endproperty
   a_accept_head :
   assert property (p_accept_head);
+
+  property p_run_item;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    run_push |-> (i_alloc_ctx.cause == DROP_BUSY) && (i_alloc_ctx.timestamp == own_timestamp)
+        && (i_alloc_ctx.rejects == '0) && !i_alloc_ctx.place.valid;
+  endproperty
+  a_run_item :
+  assert property (p_run_item);
 
   property p_seq_by_one;
     @(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> (i_alloc_ctx.seq == accepted);
@@ -131,12 +172,22 @@ module mbf_seq_checker
   a_busy_run :
   assert property (p_busy_run);
 
+  property p_count_event;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (count_event == (i_event.valid && (i_event.overrange_count != '0)))
+        && (!count_event || ((i_event.tag == count_tag)
+        && (i_event.overrange_count == count_value)));
+  endproperty
+  a_count_event :
+  assert property (p_count_event);
+
   // --------------------------------------------------------------------------
   // Progress
   // --------------------------------------------------------------------------
   logic waiting;
 
-  assign waiting = (intake_count != '0) && !i_decide && !i_seq_lt_written && !i_walk_we;
+  assign waiting = (intake_count != '0) && !i_decide && !i_seq_lt_written && !i_walk_we
+      && !(i_seq_lt_req && !i_seq_lt_gnt) && !i_seq_yield && !run_push;
 
   property p_decide_bound;
     @(posedge i_clk) disable iff (!i_rst_n) waiting ##1 waiting |=> !waiting;
@@ -188,17 +239,11 @@ module mbf_seq_checker
   assert property (p_track_bound);
 
   // --------------------------------------------------------------------------
-  // Under the interface rules nothing is lost, at any trigger rate
+  // Under the interface rules every trigger is decided, at any trigger rate
   // --------------------------------------------------------------------------
-  property p_never_lost;
-    @(posedge i_clk) disable iff (!i_rst_n || !i_lossless) !i_trigger_lost;
-  endproperty
-  a_never_lost :
-  assert property (p_never_lost);
-
   property p_intake_room;
     @(posedge i_clk) disable iff (!i_rst_n || !i_lossless)
-    (i_tx_trigger && i_enable) |-> (intake_count != 3'd4);
+    (i_tx_trigger && i_enable) |-> (intake_count != 5'(INTAKE_DEPTH));
   endproperty
   a_intake_room :
   assert property (p_intake_room);

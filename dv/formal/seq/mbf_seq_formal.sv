@@ -25,8 +25,12 @@ module mbf_seq_formal
     input bank_set_t                           i_swap_frame,
     input logic                                i_walk_we,
     input line_index_t                         i_walk_wdata,
+    input logic                                i_seq_lt_gnt,
+    input logic                                i_seq_yield,
     input logic                                i_track
 );
+
+  localparam int INTAKE_DEPTH = 4;
 
   logic              req_valid;
   line_req_t         req;
@@ -42,7 +46,9 @@ module mbf_seq_formal
   logic        [2:0] queue_count;
   logic        [2:0] options;
 
-  mbf_seq u_dut (
+  mbf_seq #(
+      .INTAKE_DEPTH(INTAKE_DEPTH)
+  ) u_dut (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_cfg           (i_cfg),
@@ -60,6 +66,8 @@ module mbf_seq_formal
       .o_event         (line_event),
       .o_seq_lt_req    (seq_lt_req),
       .o_seq_lt_index  (seq_lt_index),
+      .i_seq_lt_gnt    (i_seq_lt_gnt),
+      .i_seq_yield     (i_seq_yield),
       .i_seq_lt_rdata  (i_seq_lt_rdata),
       .i_seq_lt_written(i_seq_lt_written),
       .i_seq_entry0    (i_seq_entry0),
@@ -98,22 +106,33 @@ module mbf_seq_formal
   // Reference model
   // --------------------------------------------------------------------------
   logic                            decide;
-  logic       [               2:0] intake_count;
+  logic       [               4:0] intake_count;
   tx_desc_t                        head_desc;
   timestamp_t                      head_timestamp;
   logic       [   GAP_COUNT_W-1:0] head_gaps;
   logic       [               2:0] model_count;
   line_req_t                       model_head;
   logic                            model_pop;
+  logic                            run_push;
   logic       [REJECT_COUNT_W-1:0] rejects;
   timestamp_t                      reject_timestamp;
+  logic       [REJECT_COUNT_W-1:0] own_count;
+  timestamp_t                      own_timestamp;
+  logic                            item;
+  line_tag_t                       item_tag;
+  logic       [REJECT_COUNT_W-1:0] item_count;
+  logic                            count_event;
+  line_tag_t                       count_tag;
+  logic       [REJECT_COUNT_W-1:0] count_value;
   logic                            lost;
   seq_num_t                        accepted;
 
   // The decision strobe is internal, every other input of the model is a port
   assign decide = u_dut.decide;
 
-  mbf_seq_shadow u_shadow (
+  mbf_seq_shadow #(
+      .DEPTH(INTAKE_DEPTH)
+  ) u_shadow (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_trigger         (i_tx_trigger && i_cfg.enable),
@@ -122,6 +141,7 @@ module mbf_seq_formal
       .i_gap_count       (i_gap_count),
       .i_decide          (decide),
       .i_carry           (u_dut.carry),
+      .i_free_valid      (i_free_valid),
       .i_alloc           (alloc),
       .i_alloc_tag       (i_free_tag),
       .i_alloc_ctx       (alloc_ctx),
@@ -133,25 +153,39 @@ module mbf_seq_formal
       .o_queue_count     (model_count),
       .o_queue_head      (model_head),
       .o_queue_pop       (model_pop),
+      .o_run_push        (run_push),
       .o_rejects         (rejects),
       .o_reject_timestamp(reject_timestamp),
+      .o_own_count       (own_count),
+      .o_own_timestamp   (own_timestamp),
+      .o_item            (item),
+      .o_item_tag        (item_tag),
+      .o_item_count      (item_count),
+      .o_count_event     (count_event),
+      .o_count_tag       (count_tag),
+      .o_count_value     (count_value),
       .o_lost            (lost),
       .o_accepted        (accepted)
   );
 
   // --------------------------------------------------------------------------
-  // Firing order: triggers are decided in arrival order and requests leave
-  // in acceptance order, numbered by one
+  // Firing order: triggers are decided in arrival order, a run of the
+  // sequencer is queued as soon as a tag is free and before any decision,
+  // and requests leave in allocation order, numbered by one
   // --------------------------------------------------------------------------
   always_comb begin
     if (check) begin
       a_decide_has_trigger : assert (!decide || (intake_count != '0));
-      a_alloc_decided : assert (!alloc || decide);
-      a_alloc_free : assert (!alloc || i_free_valid);
+      a_push_alone : assert (!run_push || !decide);
+      a_alloc_decided : assert (alloc == (run_push || (decide && i_free_valid
+                                                       && (model_count != 3'd4))));
       a_alloc_room : assert (!alloc || (model_count != 3'd4));
-      a_accept_desc : assert (!alloc || (alloc_ctx.tx_desc == head_desc));
-      a_accept_timestamp : assert (!alloc || (alloc_ctx.timestamp == head_timestamp));
-      a_accept_gaps : assert (!alloc || (alloc_ctx.adc_gaps == head_gaps));
+      a_accept_desc : assert (!alloc || run_push || (alloc_ctx.tx_desc == head_desc));
+      a_accept_timestamp :
+      assert (!alloc || (alloc_ctx.timestamp == (run_push ? own_timestamp : head_timestamp)));
+      a_accept_gaps : assert (!alloc || run_push || (alloc_ctx.adc_gaps == head_gaps));
+      a_run_item : assert (!run_push || ((alloc_ctx.cause == DROP_BUSY) && (alloc_ctx.rejects == '0)
+                                         && !alloc_ctx.place.valid));
       a_seq_by_one : assert (!alloc || (alloc_ctx.seq == accepted));
       a_queue_count : assert (queue_count == model_count);
       a_req_valid : assert (req_valid == (model_count != '0));
@@ -160,8 +194,9 @@ module mbf_seq_formal
   end
 
   // --------------------------------------------------------------------------
-  // Nothing lost: every trigger while enabled is queued as a line or token,
-  // counted in a BUSY run, or flagged lost
+  // Nothing lost: every trigger while enabled is queued as a line or token or
+  // counted in exactly one BUSY run, and the loss flag rises only where a
+  // run is full
   // --------------------------------------------------------------------------
   always_comb begin
     if (check) begin
@@ -169,31 +204,55 @@ module mbf_seq_formal
       a_busy_count : assert (alloc || (alloc_ctx.rejects == rejects));
       a_busy_timestamp :
       assert (alloc || (rejects == '0) || (alloc_ctx.reject_timestamp == reject_timestamp));
+      a_count_event :
+      assert (count_event == (line_event.valid && (line_event.overrange_count != '0)));
+      a_count_value :
+      assert (!count_event || ((line_event.tag == count_tag)
+                               && (line_event.overrange_count == count_value)
+                               && (line_event.cause == DROP_NONE)));
     end
   end
 
-  // Induction helpers: the sequencer's intake, queue, BUSY run and sequence
+  // Induction helpers: the sequencer's intake, queue, BUSY runs and sequence
   // number equal the model's
   always_comb begin
     if (check) begin
       h_intake_count : assert (u_dut.intake_count_r == intake_count);
-      h_intake_bound : assert (intake_count <= 3'd4);
+      h_intake_bound : assert (intake_count <= 5'(INTAKE_DEPTH));
       h_queue_bound : assert (model_count <= 3'd4);
       h_queue_count : assert (u_dut.queue_count_r == model_count);
       h_seq : assert (u_dut.seq_r == accepted);
       h_rejects : assert (u_dut.tail_ctx_r.rejects == rejects);
       h_reject_timestamp :
       assert ((rejects == '0) || (u_dut.tail_ctx_r.reject_timestamp == reject_timestamp));
+      h_own : assert (u_dut.own_r.count == own_count);
+      h_own_timestamp : assert ((own_count == '0) || (u_dut.own_r.timestamp == own_timestamp));
+      h_own_empty : assert ((own_count == '0) || (model_count == '0));
+      h_item : assert (u_dut.tail_item_r == item);
+      h_item_tag : assert (!item || (u_dut.tail_tag_r == item_tag));
+      h_item_count : assert (!item || (u_dut.item_count_r == item_count));
+      h_item_run : assert (!item || (rejects == '0));
       h_intake_wr : assert (u_dut.intake_wr_r == 2'(u_dut.intake_rd_r + intake_count[1:0]));
       h_queue_wr : assert (u_dut.queue_wr_r == 2'(u_dut.queue_rd_r + model_count[1:0]));
     end
   end
 
-  for (genvar e = 0; e < 4; e++) begin : g_entry
+  for (genvar e = 0; e < INTAKE_DEPTH; e++) begin : g_entry
     always_comb begin
       if (check && (e < int'(intake_count))) begin
-        assert (u_dut.intake_r[2'(u_dut.intake_rd_r+e)] == u_shadow.intake_r[e]);
+        assert (u_dut.intake_r[2'(u_dut.intake_rd_r+e)] == {
+          u_shadow.intake_r[e].desc, u_shadow.intake_r[e].timestamp, u_shadow.intake_r[e].gaps
+        });
+        assert (u_dut.overflow_r[2'(u_dut.intake_rd_r+e)].count == u_shadow.intake_r[e].behind);
+        assert ((u_shadow.intake_r[e].behind == '0)
+                || (u_dut.overflow_r[2'(u_dut.intake_rd_r+e)].timestamp
+                    == u_shadow.intake_r[e].behind_timestamp));
       end
+    end
+  end
+
+  for (genvar e = 0; e < 4; e++) begin : g_queue
+    always_comb begin
       if (check && (e < int'(model_count))) begin
         assert (u_dut.queue_r[2'(u_dut.queue_rd_r+e)] == u_shadow.queue_r[e]);
       end
@@ -202,7 +261,8 @@ module mbf_seq_formal
 
   // --------------------------------------------------------------------------
   // Progress: a waiting trigger is decided within three cycles without
-  // line-table writes, and a tracked request leaves within four ready cycles
+  // line-table writes, refused reads, pauses or run items, and a tracked
+  // request leaves within four ready cycles
   // --------------------------------------------------------------------------
   logic [1:0] decide_wait_r;
   logic       tracked_r;
@@ -213,7 +273,8 @@ module mbf_seq_formal
   assign pop = req_valid && i_req_ready;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || decide || (intake_count == '0) || i_seq_lt_written || i_walk_we) begin
+    if (!i_rst_n || decide || (intake_count == '0) || i_seq_lt_written || i_walk_we
+        || (seq_lt_req && !i_seq_lt_gnt) || i_seq_yield || run_push) begin
       decide_wait_r <= '0;
     end else if (decide_wait_r != 2'd3) begin
       decide_wait_r <= decide_wait_r + 1'b1;
@@ -256,12 +317,14 @@ module mbf_seq_formal
   end
 
   // --------------------------------------------------------------------------
-  // Triggers at any rate lose nothing under the interface rules
+  // Triggers at any rate are all decided under the interface rules
   // --------------------------------------------------------------------------
   // The table takes no write in a cycle in which the sequencer reads it, the
   // walk is written only while disabled and the enable rises at least three
-  // cycles after a walk write, and a free tag is offered whenever the firing
-  // queue is empty. Triggers may come in every cycle.
+  // cycles after a walk write, every read of the sequencer is granted
+  // without a pause, so no line setup reads the table, and a free tag is
+  // offered whenever the firing queue is empty. Triggers may come in every
+  // cycle.
   if (LOSSLESS) begin : g_lossless
     logic [           1:0] walk_age_r;
     logic [LINE_INDEX_W:0] frame_length_r;
@@ -281,20 +344,20 @@ module mbf_seq_formal
         assume (!i_walk_we || !i_cfg.enable);
         assume (!i_cfg.enable || (walk_age_r >= 2'd2));
         assume (!i_cfg.enable || (i_cfg.frame_length == frame_length_r));
+        assume (i_seq_lt_gnt && !i_seq_yield);
         assume (i_free_valid || (queue_count != '0));
       end
     end
 
     always_comb begin
       if (check) begin
-        a_never_lost : assert (!trigger_lost);
-        a_intake_room : assert (!(i_tx_trigger && i_cfg.enable) || (intake_count != 3'd4));
-        h_intake_bound : assert (intake_count <= 3'd3);
+        a_intake_room : assert (!(i_tx_trigger && i_cfg.enable) || (intake_count != 5'd4));
+        h_intake_bound : assert (intake_count <= 5'd3);
         h_full_ready :
-        assert ((intake_count != 3'd3) || u_dut.word_ready || !i_cfg.enable
+        assert ((intake_count != 5'd3) || u_dut.word_ready || !i_cfg.enable
                                || (walk_age_r != 2'd3));
         h_full_restart :
-        assert ((intake_count != 3'd3) || !i_cfg.enable || (walk_age_r != 2'd3)
+        assert ((intake_count != 5'd3) || !i_cfg.enable || (walk_age_r != 2'd3)
                                  || (u_dut.one_valid_r
                                      && (u_dut.one_index_r == u_dut.restart_position))
                                  || (u_dut.read_hit && (u_dut.walk_r == u_dut.restart_position)));

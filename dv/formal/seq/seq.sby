@@ -1,8 +1,10 @@
 # Sequencer intake and firing queue, unbounded proofs by k-induction
 #   order   firing order, sequence numbers, nothing lost or duplicated, BUSY
-#           runs, decision and queue progress bounds, any stimulus (k = 4)
-#   burst   no trigger lost with triggers in any cycle, under the interface
-#           rules on table writes, walk writes and free tags (k = 8)
+#           runs of lines, of the sequencer and of run items, undecided
+#           triggers, decision and queue progress bounds, any stimulus (k = 4)
+#   burst   every trigger decided with triggers in any cycle, under the
+#           interface rules on table writes, walk writes and free tags and
+#           without line setup reads (k = 8)
 
 [tasks]
 order

@@ -9,7 +9,9 @@ module tb_mbf_seq_checker;
 
   localparam int CYCLES = 40000;
   localparam int PHASE = 4000;
-  localparam int WATCHDOG = CYCLES + 1000;
+  localparam int SATURATE = 70000;
+  localparam int WATCHDOG = CYCLES + SATURATE + 1000;
+  localparam int INTAKE_DEPTH = 4;
 
   logic                                clk = 1'b0;
   logic                                rst_n;
@@ -27,6 +29,8 @@ module tb_mbf_seq_checker;
   line_ctx_t                           alloc_ctx;
   line_event_t                         line_event;
   logic                                seq_lt_req;
+  logic                                seq_lt_gnt;
+  logic                                seq_yield;
   line_index_t                         seq_lt_index;
   logic        [            1:0][63:0] seq_lt_rdata;
   logic                                seq_lt_written;
@@ -47,7 +51,9 @@ module tb_mbf_seq_checker;
 
   always #5 clk = ~clk;
 
-  mbf_seq u_dut (
+  mbf_seq #(
+      .INTAKE_DEPTH(INTAKE_DEPTH)
+  ) u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_cfg           (cfg),
@@ -65,6 +71,8 @@ module tb_mbf_seq_checker;
       .o_event         (line_event),
       .o_seq_lt_req    (seq_lt_req),
       .o_seq_lt_index  (seq_lt_index),
+      .i_seq_lt_gnt    (seq_lt_gnt),
+      .i_seq_yield     (seq_yield),
       .i_seq_lt_rdata  (seq_lt_rdata),
       .i_seq_lt_written(seq_lt_written),
       .i_seq_entry0    (seq_entry0),
@@ -81,7 +89,9 @@ module tb_mbf_seq_checker;
       .o_options       (options)
   );
 
-  mbf_seq_checker u_check (
+  mbf_seq_checker #(
+      .INTAKE_DEPTH(INTAKE_DEPTH)
+  ) u_check (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_enable        (cfg.enable),
@@ -97,6 +107,10 @@ module tb_mbf_seq_checker;
       .i_alloc         (alloc),
       .i_alloc_ctx     (alloc_ctx),
       .i_seq_lt_written(seq_lt_written),
+      .i_seq_lt_req    (seq_lt_req),
+      .i_seq_lt_gnt    (seq_lt_gnt),
+      .i_seq_yield     (seq_yield),
+      .i_event         (line_event),
       .i_walk_we       (walk_we),
       .i_trigger_lost  (trigger_lost),
       .i_queue_count   (queue_count),
@@ -130,6 +144,9 @@ module tb_mbf_seq_checker;
   int   busy_runs = 0;
   int   saturated_runs = 0;
   int   losses = 0;
+  int   run_items = 0;
+  int   undecided = 0;
+  int   refused = 0;
   int   lossless_triggers = 0;
   int   back_to_back = 0;
   logic trigger_last = 1'b0;
@@ -144,6 +161,9 @@ module tb_mbf_seq_checker;
       busy_runs += int'(alloc && (u_dut.tail_ctx_r.rejects != '0));
       saturated_runs += int'(!alloc && (alloc_ctx.rejects == '1));
       losses += int'(trigger_lost);
+      run_items += int'(alloc && (alloc_ctx.cause == DROP_BUSY));
+      undecided += int'(u_dut.overflow);
+      refused += int'(seq_lt_req && !seq_lt_gnt);
       lossless_triggers += int'(lossless && tx_trigger);
       back_to_back += int'(lossless && tx_trigger && trigger_last);
       trigger_last <= tx_trigger;
@@ -177,6 +197,16 @@ module tb_mbf_seq_checker;
       free_valid <= 1'b1;
     end else begin
       free_valid <= ($urandom_range(99) < 85);
+    end
+
+    // Line setup takes the table for 16 cycles at a time, and the register
+    // bus makes the sequencer pause now and then
+    if (mode == 2) begin
+      seq_lt_gnt <= 1'b1;
+      seq_yield  <= 1'b0;
+    end else begin
+      seq_lt_gnt <= ((cycle % 64) >= 16) || ((cycle / 64) % 3 != 0);
+      seq_yield  <= ($urandom_range(49) == 0);
     end
 
     seq_lt_rdata <= {random_word0(), random_word0()};
@@ -222,8 +252,7 @@ module tb_mbf_seq_checker;
   initial begin
     // Losses are part of the stimulus here, so the sequencer's own loss
     // assertions are off and the checker compares the loss flag instead
-    $assertoff(0, u_dut.a_intake_room);
-    $assertoff(0, u_dut.a_busy_has_tail);
+    $assertoff(0, u_dut.a_trigger_recorded);
 
     rst_n            = 1'b0;
     cfg              = '0;
@@ -237,6 +266,8 @@ module tb_mbf_seq_checker;
     free_tag         = '0;
     seq_lt_rdata     = '0;
     seq_lt_written   = 1'b0;
+    seq_lt_gnt       = 1'b1;
+    seq_yield        = 1'b0;
     seq_entry0       = '0;
     bank_active      = '0;
     swap_pending     = '0;
@@ -252,15 +283,32 @@ module tb_mbf_seq_checker;
       rst_n <= ((cycle % (5 * PHASE)) != (5 * PHASE - 1));
       drive((cycle / PHASE) % 3);
     end
+    // A trigger in every cycle into a full queue for longer than a run can
+    // count: the newest line's run saturates and later triggers are lost
+    for (int n = 0; n < SATURATE; n++) begin
+      @(negedge clk);
+      rst_n          <= 1'b1;
+      lossless       <= 1'b0;
+      cfg.enable     <= 1'b1;
+      walk_we        <= 1'b0;
+      seq_lt_written <= 1'b0;
+      seq_lt_gnt     <= 1'b1;
+      seq_yield      <= 1'b0;
+      free_valid     <= 1'b1;
+      req_ready      <= 1'b0;
+      tx_trigger     <= 1'b1;
+    end
     @(negedge clk);
     tx_trigger <= 1'b0;
     repeat (4) @(posedge clk);
 
     $display(
-        "accepts %0d, tokens %0d, BUSY runs %0d, saturated runs %0d, losses %0d, lossless triggers %0d, back to back %0d",
-        accepts, tokens, busy_runs, saturated_runs, losses, lossless_triggers, back_to_back);
+        "accepts %0d, tokens %0d, BUSY runs %0d, saturated runs %0d, losses %0d, run items %0d, undecided %0d, refused reads %0d, lossless triggers %0d, back to back %0d",
+        accepts, tokens, busy_runs, saturated_runs, losses, run_items, undecided, refused,
+        lossless_triggers, back_to_back);
     if ((accepts < 1000) || (tokens == 0) || (busy_runs == 0) || (saturated_runs == 0)
-        || (losses == 0) || (lossless_triggers < 1000) || (back_to_back < 1000)) begin
+        || (losses == 0) || (run_items == 0) || (undecided == 0) || (refused == 0)
+        || (lossless_triggers < 1000) || (back_to_back < 1000)) begin
       $display("FAIL tb_mbf_seq_checker stimulus missed a case");
       $fatal(1);
     end
