@@ -155,9 +155,10 @@ compounding group must share one depth step.
 4.3 Firing order and descriptors
 --------------------------------
 
-Every trigger received while the block is enabled is decided, in arrival
-order, as a line, a drop token or a BUSY reject (section 6). The descriptors
-follow firing order by the rules below.
+Every trigger received while the block is enabled becomes, in arrival order,
+a line, a drop token or a BUSY reject (section 6), and appears in exactly one
+descriptor unless its BUSY run is full (section 6.5). The descriptors follow
+firing order by the rules below.
 
 * A line or token that is not part of a compounding group yields one
   descriptor, for a complete line or for a flagged drop.
