@@ -170,17 +170,31 @@ module mbf_seq
   overflow_t                      head_overflow;
   logic                           decide;
 
-  assign intake_full     = (intake_count_r == (INTAKE_PTR_W + 1)'(INTAKE_DEPTH));
-  assign intake_valid    = (intake_count_r != '0);
-  assign intake_push     = i_tx_trigger && i_cfg.enable && !intake_full;
-  assign intake_newest   = (intake_wr_r == '0) ? INTAKE_LAST : intake_wr_r - 1'b1;
-  assign head            = intake_r[intake_rd_r];
-  assign head_overflow   = overflow_r[intake_rd_r];
-  assign newest_overflow = overflow_r[intake_newest].count;
+  assign intake_full   = (intake_count_r == (INTAKE_PTR_W + 1)'(INTAKE_DEPTH));
+  assign intake_valid  = (intake_count_r != '0);
+  assign intake_push   = i_tx_trigger && i_cfg.enable && !intake_full;
+  assign intake_newest = (intake_wr_r == '0) ? INTAKE_LAST : intake_wr_r - 1'b1;
+
+  // Entries selected by constant index, because the pointers never reach the
+  // unused codes of their width
+  always_comb begin
+    head            = intake_r[0];
+    head_overflow   = overflow_r[0];
+    newest_overflow = overflow_r[0].count;
+    for (int e = 1; e < INTAKE_DEPTH; e++) begin
+      if (intake_rd_r == INTAKE_PTR_W'(e)) begin
+        head          = intake_r[e];
+        head_overflow = overflow_r[e];
+      end
+      if (intake_newest == INTAKE_PTR_W'(e)) begin
+        newest_overflow = overflow_r[e].count;
+      end
+    end
+  end
 
   // A trigger that finds the intake full waits behind the newest entry
-  assign overflow        = i_tx_trigger && i_cfg.enable && intake_full;
-  assign overflow_lost   = overflow && (newest_overflow == REJECT_MAX);
+  assign overflow      = i_tx_trigger && i_cfg.enable && intake_full;
+  assign overflow_lost = overflow && (newest_overflow == REJECT_MAX);
 
   always_ff @(posedge i_clk) begin
     if (intake_push) begin
@@ -343,6 +357,7 @@ module mbf_seq
   logic                              previous_valid_r;
   line_ctx_t                         new_ctx;
   line_ctx_t                         tail_ctx_r;
+  line_ctx_t                         tail_run_ctx;
   logic                              tail_skip_open_r;
   group_place_t                      used_place;
   logic                              tail_open;
@@ -520,9 +535,28 @@ module mbf_seq
           token: 1'b1
       };
 
+  // The newest context with this cycle's rejects. The context store copies
+  // it in the same cycle, so a reject right before an allocation still
+  // reaches the context it belongs to.
+  always_comb begin
+    tail_run_ctx = tail_ctx_r;
+    if (to_tail) begin
+      if (tail_ctx_r.rejects == '0) begin
+        tail_run_ctx.reject_timestamp = step_first.timestamp;
+        tail_run_ctx.reject_index     = step_first.index;
+      end
+      tail_run_ctx.rejects = tail_lost ? REJECT_MAX : tail_sum[REJECT_COUNT_W-1:0];
+
+      // Group places taken by the run, in order from the newest line
+      if (skip_next) begin
+        tail_run_ctx.group_skip = tail_ctx_r.group_skip + 1'b1;
+      end
+    end
+  end
+
   assign alloc = accept || run_push;
   assign o_alloc = alloc;
-  assign o_alloc_ctx = run_push ? run_ctx : (accept ? new_ctx : tail_ctx_r);
+  assign o_alloc_ctx = run_push ? run_ctx : (accept ? new_ctx : tail_run_ctx);
   assign o_swap_apply = decide ? apply : '0;
 
   always_ff @(posedge i_clk) begin
@@ -569,20 +603,10 @@ module mbf_seq
       end else if (to_item) begin
         item_count_r <= item_count_r + item_added;
       end else if (to_tail) begin
-        if (tail_ctx_r.rejects == '0) begin
-          tail_ctx_r.reject_timestamp <= step_first.timestamp;
-          tail_ctx_r.reject_index     <= step_first.index;
-        end
-        tail_ctx_r.rejects <= tail_lost ? REJECT_MAX : tail_sum[REJECT_COUNT_W-1:0];
+        tail_ctx_r <= tail_run_ctx;
 
-        // Group places taken by the run, in order from the newest line. An
-        // undecided trigger takes no place and ends the count.
-        if (skip_next) begin
-          tail_ctx_r.group_skip <= tail_ctx_r.group_skip + 1'b1;
-          tail_skip_open_r      <= (head_overflow.count == '0);
-        end else begin
-          tail_skip_open_r <= 1'b0;
-        end
+        // An undecided trigger takes no place and ends the count
+        tail_skip_open_r <= skip_next && (head_overflow.count == '0);
       end
     end
   end

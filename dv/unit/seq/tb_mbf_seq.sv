@@ -1443,7 +1443,8 @@ module tb_mbf_seq #(
           first_index = m_walk;
         end
         if (u_seq.overflow) overflows++;
-        if (u_seq.o_seq_lt_req && u_seq.i_seq_lt_gnt && setup_read) fail("sequencer read during setup");
+        if (u_seq.o_seq_lt_req && u_seq.i_seq_lt_gnt && setup_read)
+          fail("sequencer read during setup");
         @(posedge clk);
       end
       tx_trigger <= 1'b0;
@@ -1453,8 +1454,12 @@ module tb_mbf_seq #(
       m_busy_count += total;
       for (int d = 0; d < decide_count - decides_start; d++) m_walk = (m_walk + 1) % m_frame_len;
       if (decide_count - decides_start + overflows != total) begin
-        fail($sformatf("setup storm: %0d decided and %0d undecided of %0d", decide_count - decides_start,
-                       overflows, total));
+        fail($sformatf(
+             "setup storm: %0d decided and %0d undecided of %0d",
+             decide_count - decides_start,
+             overflows,
+             total
+             ));
       end
       if (overflows == 0) fail("setup storm: no trigger found the intake full");
       if (hold_tags) begin
@@ -1486,8 +1491,8 @@ module tb_mbf_seq #(
     // without the model: every trigger is an item or in exactly one run.
     begin
       int total = 60;
-      int runs  = 0;
-      int own   = 0;
+      int runs = 0;
+      int own = 0;
       int items = 0;
       int undecided = 0;
       m_unmodelled = 1'b1;
@@ -1509,8 +1514,9 @@ module tb_mbf_seq #(
       foreach (m_unmodelled_tags[i]) runs += int'(line_ctx[m_unmodelled_tags[i]].rejects);
       own   = int'(u_seq.own_r.count);
       items = m_unmodelled_tags.size();
-      $display("INFO tb_mbf_seq drained storm: %0d triggers, %0d items, %0d in runs, %0d in the own run, %0d undecided",
-               total, items, runs, own, undecided);
+      $display(
+          "INFO tb_mbf_seq drained storm: %0d triggers, %0d items, %0d in runs, %0d in the own run, %0d undecided",
+          total, items, runs, own, undecided);
       if (items + runs + own != total) fail("drained storm: triggers not accounted for");
       if (runs == 0 || undecided == 0) fail("drained storm: no run after an accepted trigger");
       // Releasing a tag queues the own run, which the queue drains at once
@@ -1535,6 +1541,68 @@ module tb_mbf_seq #(
       m_walk = int'(walk_pos);
       m_tail_valid = 1'b0;
       m_tail_place = '0;
+      check_tail();
+    end
+
+    // ------------------------------------------------------------------------
+    // A queue slot frees in the middle of a trigger in every cycle, so a
+    // reject is followed at once by an accepted trigger: the reject stays in
+    // the run of the line ahead, and every trigger is counted once
+    // ------------------------------------------------------------------------
+    for (int gap = 0; gap < 8; gap++) begin
+      int total = 8;
+      int runs = 0;
+      int old_tag;
+      drain();
+      repeat (4) fire(table_model[m_active[TABLE_LINE]][m_walk].desc);
+      old_tag = m_tail_tag;
+      m_unmodelled = 1'b1;
+      m_unmodelled_tags.delete();
+      fork
+        begin
+          @(posedge clk);
+          for (int n = 0; n < total; n++) begin
+            tx_trigger <= 1'b1;
+            tx_desc    <= tx_desc_t'(250);
+            @(posedge clk);
+          end
+          tx_trigger <= 1'b0;
+        end
+        begin
+          repeat (gap + 1) @(posedge clk);
+          req_ready <= 1'b1;
+          @(posedge clk);
+          req_ready <= 1'b0;
+        end
+      join
+      repeat (INTAKE_WAIT) @(posedge clk);
+      @(negedge clk);
+      runs = int'(line_ctx[old_tag].rejects) - m_tail_rejects;
+      foreach (m_unmodelled_tags[i]) runs += int'(line_ctx[m_unmodelled_tags[i]].rejects);
+      if (m_unmodelled_tags.size() + runs != total) begin
+        fail($sformatf(
+             "slot freed after %0d cycles: %0d items and %0d rejects for %0d triggers",
+             gap,
+             m_unmodelled_tags.size(),
+             runs,
+             total
+             ));
+      end
+      // Back in step with the model: pop and free everything
+      m_unmodelled = 1'b0;
+      req_ready <= 1'b1;
+      repeat (8) @(posedge clk);
+      req_ready <= 1'b0;
+      for (int t = 0; t < LINE_TAGS; t++) if (tag_busy[t]) free_tag_of(t);
+      m_queue.delete();
+      foreach (m_busy[t]) m_busy[t] = 1'b0;
+      m_busy_count += runs;
+      m_token_count[DROP_SEQUENCE] += m_unmodelled_tags.size();
+      m_seq += m_unmodelled_tags.size();
+      m_walk = int'(walk_pos);
+      m_tail_valid = 1'b0;
+      m_tail_place = '0;
+      m_tail_rejects = 0;
       check_tail();
     end
 
@@ -1579,7 +1647,8 @@ module tb_mbf_seq #(
       repeat (INTAKE_WAIT) @(posedge clk);
       @(negedge clk);
       for (int d = 0; d < decide_count - decides_start; d++) m_walk = (m_walk + 1) % m_frame_len;
-      if (decide_count - decides_start + overflows != total) fail("write storm: triggers not accounted for");
+      if (decide_count - decides_start + overflows != total)
+        fail("write storm: triggers not accounted for");
       if (pauses == 0) fail("write storm: the sequencer never paused for a write");
       if (m_tail_rejects == 0) begin
         m_tail_reject_ts    = first_ts;
@@ -1588,8 +1657,8 @@ module tb_mbf_seq #(
       m_tail_rejects += total;
       m_tail_skip_open = 1'b0;
       m_busy_count += total;
-      $display("INFO tb_mbf_seq write storm: %0d triggers, %0d undecided, %0d pause cycles",
-               total, overflows, pauses);
+      $display("INFO tb_mbf_seq write storm: %0d triggers, %0d undecided, %0d pause cycles", total,
+               overflows, pauses);
       check_tail();
       drain();
     end
