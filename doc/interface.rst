@@ -603,21 +603,21 @@ it holds word 0 of the walk entry of both line-table banks. Each decision reads
 word 0 of next(p), the entry that the walk moves to unless the decision
 restarts it (section 6.2), and the next decision uses that read data at once.
 The sequencer's read is granted in every cycle in which the delay engine does
-not read the line table (section 5.4.5).
-Word 0 of the restart target next(0) is kept from the last decision made at
-that position, for as long as the sequencer has read the table in every cycle
-since. Triggers are therefore decided one per cycle, in arrival order, and a
-trigger that finds the intake empty is decided in the cycle after it arrives.
-A decision waits one cycle for a new read after a restart whose target word is
+not read the line table (section 5.4.5). Word 0 of the restart target next(0)
+is kept from the last decision made at that position, for as long as the
+sequencer has asked for the table in every cycle since, granted or not.
+Triggers are therefore decided one per cycle, in arrival order, and a trigger
+that finds the intake empty is decided in the cycle after it arrives. A
+decision waits one cycle for a new read after a restart whose target word is
 not kept, and two cycles after reset, after a WALK_POS write, and after a
 register write to word 0 of the walk entry that lands in a cycle without a
 decision. It also waits while a line setup reads the line table. Those are 16
 consecutive cycles per setup, so decisions stop for at most 17 cycles and then
 go on one per cycle. Setups start at least 121 cycles apart, and the firing
-queue does not move while a setup reads the table. A decision further waits
-one cycle whenever the sequencer queues a run item of its own (section 6.5),
-and while the sequencer pauses for a register access to the line table that
-has waited four cycles (section 5.4.5).
+queue does not move while a setup reads the table. A decision further waits one
+cycle whenever the sequencer queues a run item of its own (section 6.5), and
+while the sequencer pauses for a register access to the line table that has
+waited four cycles (section 5.4.5).
 
 A trigger that finds the intake full is not decided. It is counted as BUSY
 and recorded behind the newest trigger in the intake, and it is counted into
