@@ -7,36 +7,36 @@ module mbf_seq_checker
 #(
     parameter int INTAKE_DEPTH = 4
 ) (
-    input logic                         i_clk,
-    input logic                         i_rst_n,
+    input logic                          i_clk,
+    input logic                          i_rst_n,
     // Sequencer ports
-    input logic                         i_enable,
-    input logic                         i_tx_trigger,
-    input tx_desc_t                     i_tx_desc,
-    input timestamp_t                   i_sample_count,
-    input logic       [GAP_COUNT_W-1:0] i_gap_count,
-    input logic                         i_req_valid,
-    input line_req_t                    i_req,
-    input logic                         i_req_ready,
-    input logic                         i_free_valid,
-    input line_tag_t                    i_free_tag,
-    input logic                         i_alloc,
-    input line_ctx_t                    i_alloc_ctx,
-    input logic                         i_seq_lt_written,
-    input logic                         i_seq_lt_req,
-    input logic                         i_seq_lt_gnt,
-    input logic                         i_seq_yield,
-    input line_event_t                  i_event,
-    input logic                         i_walk_we,
-    input logic                         i_trigger_lost,
-    input logic       [            2:0] i_queue_count,
+    input logic                          i_enable,
+    input logic                          i_tx_trigger,
+    input tx_desc_t                      i_tx_desc,
+    input timestamp_t                    i_sample_count,
+    input logic        [GAP_COUNT_W-1:0] i_gap_count,
+    input logic                          i_req_valid,
+    input line_req_t                     i_req,
+    input logic                          i_req_ready,
+    input logic                          i_free_valid,
+    input line_tag_t                     i_free_tag,
+    input logic                          i_alloc,
+    input line_ctx_t                     i_alloc_ctx,
+    input logic                          i_seq_lt_written,
+    input logic                          i_seq_lt_req,
+    input logic                          i_seq_lt_gnt,
+    input logic                          i_seq_yield,
+    input line_event_t                   i_event,
+    input logic                          i_walk_we,
+    input logic                          i_trigger_lost,
+    input logic        [            2:0] i_queue_count,
     // Decision strobe inside the sequencer
-    input logic                         i_decide,
-    input logic                         i_carry,
+    input logic                          i_decide,
+    input logic                          i_carry,
     // Request to follow, and high while the stimulus keeps the interface
     // rules under which no trigger is lost
-    input logic                         i_track,
-    input logic                         i_lossless
+    input logic                          i_track,
+    input logic                          i_lossless
 );
 
   logic       [               4:0] intake_count;
@@ -49,6 +49,8 @@ module mbf_seq_checker
   logic                            run_push;
   logic       [REJECT_COUNT_W-1:0] rejects;
   timestamp_t                      reject_timestamp;
+  logic       [REJECT_COUNT_W-1:0] rejects_nxt;
+  timestamp_t                      reject_timestamp_nxt;
   logic       [REJECT_COUNT_W-1:0] own_count;
   timestamp_t                      own_timestamp;
   logic                            item;
@@ -63,39 +65,41 @@ module mbf_seq_checker
   mbf_seq_shadow #(
       .DEPTH(INTAKE_DEPTH)
   ) u_shadow (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_trigger         (i_tx_trigger && i_enable),
-      .i_tx_desc         (i_tx_desc),
-      .i_sample_count    (i_sample_count),
-      .i_gap_count       (i_gap_count),
-      .i_decide          (i_decide),
-      .i_carry           (i_carry),
-      .i_free_valid      (i_free_valid),
-      .i_alloc           (i_alloc),
-      .i_alloc_tag       (i_free_tag),
-      .i_alloc_ctx       (i_alloc_ctx),
-      .i_req_ready       (i_req_ready),
-      .o_intake_count    (intake_count),
-      .o_head_desc       (head_desc),
-      .o_head_timestamp  (head_timestamp),
-      .o_head_gaps       (head_gaps),
-      .o_queue_count     (model_count),
-      .o_queue_head      (model_head),
-      .o_queue_pop       (model_pop),
-      .o_run_push        (run_push),
-      .o_rejects         (rejects),
-      .o_reject_timestamp(reject_timestamp),
-      .o_own_count       (own_count),
-      .o_own_timestamp   (own_timestamp),
-      .o_item            (item),
-      .o_item_tag        (item_tag),
-      .o_item_count      (item_count),
-      .o_count_event     (count_event),
-      .o_count_tag       (count_tag),
-      .o_count_value     (count_value),
-      .o_lost            (lost),
-      .o_accepted        (accepted)
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_trigger             (i_tx_trigger && i_enable),
+      .i_tx_desc             (i_tx_desc),
+      .i_sample_count        (i_sample_count),
+      .i_gap_count           (i_gap_count),
+      .i_decide              (i_decide),
+      .i_carry               (i_carry),
+      .i_free_valid          (i_free_valid),
+      .i_alloc               (i_alloc),
+      .i_alloc_tag           (i_free_tag),
+      .i_alloc_ctx           (i_alloc_ctx),
+      .i_req_ready           (i_req_ready),
+      .o_intake_count        (intake_count),
+      .o_head_desc           (head_desc),
+      .o_head_timestamp      (head_timestamp),
+      .o_head_gaps           (head_gaps),
+      .o_queue_count         (model_count),
+      .o_queue_head          (model_head),
+      .o_queue_pop           (model_pop),
+      .o_run_push            (run_push),
+      .o_rejects             (rejects),
+      .o_reject_timestamp    (reject_timestamp),
+      .o_rejects_nxt         (rejects_nxt),
+      .o_reject_timestamp_nxt(reject_timestamp_nxt),
+      .o_own_count           (own_count),
+      .o_own_timestamp       (own_timestamp),
+      .o_item                (item),
+      .o_item_tag            (item_tag),
+      .o_item_count          (item_count),
+      .o_count_event         (count_event),
+      .o_count_tag           (count_tag),
+      .o_count_value         (count_value),
+      .o_lost                (lost),
+      .o_accepted            (accepted)
   );
 
   // --------------------------------------------------------------------------
@@ -166,8 +170,8 @@ module mbf_seq_checker
 
   property p_busy_run;
     @(posedge i_clk) disable iff (!i_rst_n)
-    !i_alloc |-> (i_alloc_ctx.rejects == rejects)
-        && ((rejects == '0) || (i_alloc_ctx.reject_timestamp == reject_timestamp));
+    !i_alloc |-> (i_alloc_ctx.rejects == rejects_nxt)
+        && ((rejects_nxt == '0) || (i_alloc_ctx.reject_timestamp == reject_timestamp_nxt));
   endproperty
   a_busy_run :
   assert property (p_busy_run);

@@ -116,6 +116,8 @@ module mbf_seq_formal
   logic                            run_push;
   logic       [REJECT_COUNT_W-1:0] rejects;
   timestamp_t                      reject_timestamp;
+  logic       [REJECT_COUNT_W-1:0] rejects_nxt;
+  timestamp_t                      reject_timestamp_nxt;
   logic       [REJECT_COUNT_W-1:0] own_count;
   timestamp_t                      own_timestamp;
   logic                            item;
@@ -133,39 +135,41 @@ module mbf_seq_formal
   mbf_seq_shadow #(
       .DEPTH(INTAKE_DEPTH)
   ) u_shadow (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_trigger         (i_tx_trigger && i_cfg.enable),
-      .i_tx_desc         (i_tx_desc),
-      .i_sample_count    (i_sample_count),
-      .i_gap_count       (i_gap_count),
-      .i_decide          (decide),
-      .i_carry           (u_dut.carry),
-      .i_free_valid      (i_free_valid),
-      .i_alloc           (alloc),
-      .i_alloc_tag       (i_free_tag),
-      .i_alloc_ctx       (alloc_ctx),
-      .i_req_ready       (i_req_ready),
-      .o_intake_count    (intake_count),
-      .o_head_desc       (head_desc),
-      .o_head_timestamp  (head_timestamp),
-      .o_head_gaps       (head_gaps),
-      .o_queue_count     (model_count),
-      .o_queue_head      (model_head),
-      .o_queue_pop       (model_pop),
-      .o_run_push        (run_push),
-      .o_rejects         (rejects),
-      .o_reject_timestamp(reject_timestamp),
-      .o_own_count       (own_count),
-      .o_own_timestamp   (own_timestamp),
-      .o_item            (item),
-      .o_item_tag        (item_tag),
-      .o_item_count      (item_count),
-      .o_count_event     (count_event),
-      .o_count_tag       (count_tag),
-      .o_count_value     (count_value),
-      .o_lost            (lost),
-      .o_accepted        (accepted)
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_trigger             (i_tx_trigger && i_cfg.enable),
+      .i_tx_desc             (i_tx_desc),
+      .i_sample_count        (i_sample_count),
+      .i_gap_count           (i_gap_count),
+      .i_decide              (decide),
+      .i_carry               (u_dut.carry),
+      .i_free_valid          (i_free_valid),
+      .i_alloc               (alloc),
+      .i_alloc_tag           (i_free_tag),
+      .i_alloc_ctx           (alloc_ctx),
+      .i_req_ready           (i_req_ready),
+      .o_intake_count        (intake_count),
+      .o_head_desc           (head_desc),
+      .o_head_timestamp      (head_timestamp),
+      .o_head_gaps           (head_gaps),
+      .o_queue_count         (model_count),
+      .o_queue_head          (model_head),
+      .o_queue_pop           (model_pop),
+      .o_run_push            (run_push),
+      .o_rejects             (rejects),
+      .o_reject_timestamp    (reject_timestamp),
+      .o_rejects_nxt         (rejects_nxt),
+      .o_reject_timestamp_nxt(reject_timestamp_nxt),
+      .o_own_count           (own_count),
+      .o_own_timestamp       (own_timestamp),
+      .o_item                (item),
+      .o_item_tag            (item_tag),
+      .o_item_count          (item_count),
+      .o_count_event         (count_event),
+      .o_count_tag           (count_tag),
+      .o_count_value         (count_value),
+      .o_lost                (lost),
+      .o_accepted            (accepted)
   );
 
   // --------------------------------------------------------------------------
@@ -177,14 +181,15 @@ module mbf_seq_formal
     if (check) begin
       a_decide_has_trigger : assert (!decide || (intake_count != '0));
       a_push_alone : assert (!run_push || !decide);
-      a_alloc_decided : assert (alloc == (run_push || (decide && i_free_valid
-                                                       && (model_count != 3'd4))));
+      a_alloc_decided :
+      assert (alloc == (run_push || (decide && i_free_valid && (model_count != 3'd4))));
       a_alloc_room : assert (!alloc || (model_count != 3'd4));
       a_accept_desc : assert (!alloc || run_push || (alloc_ctx.tx_desc == head_desc));
       a_accept_timestamp :
       assert (!alloc || (alloc_ctx.timestamp == (run_push ? own_timestamp : head_timestamp)));
       a_accept_gaps : assert (!alloc || run_push || (alloc_ctx.adc_gaps == head_gaps));
-      a_run_item : assert (!run_push || ((alloc_ctx.cause == DROP_BUSY) && (alloc_ctx.rejects == '0)
+      a_run_item :
+      assert (!run_push || ((alloc_ctx.cause == DROP_BUSY) && (alloc_ctx.rejects == '0)
                                          && !alloc_ctx.place.valid));
       a_seq_by_one : assert (!alloc || (alloc_ctx.seq == accepted));
       a_queue_count : assert (queue_count == model_count);
@@ -196,14 +201,15 @@ module mbf_seq_formal
   // --------------------------------------------------------------------------
   // Nothing lost: every trigger while enabled is queued as a line or token or
   // counted in exactly one BUSY run, and the loss flag rises only where a
-  // run is full
+  // run is full. The run is offered to the context store in the cycle of the
+  // reject, so that a reject right before an allocation is not dropped.
   // --------------------------------------------------------------------------
   always_comb begin
     if (check) begin
       a_lost_flag : assert (trigger_lost == lost);
-      a_busy_count : assert (alloc || (alloc_ctx.rejects == rejects));
+      a_busy_count : assert (alloc || (alloc_ctx.rejects == rejects_nxt));
       a_busy_timestamp :
-      assert (alloc || (rejects == '0) || (alloc_ctx.reject_timestamp == reject_timestamp));
+      assert (alloc || (rejects_nxt == '0) || (alloc_ctx.reject_timestamp == reject_timestamp_nxt));
       a_count_event :
       assert (count_event == (line_event.valid && (line_event.overrange_count != '0)));
       a_count_value :

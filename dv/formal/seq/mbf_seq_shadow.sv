@@ -36,6 +36,8 @@ module mbf_seq_shadow
     output logic                            o_run_push,
     output logic       [REJECT_COUNT_W-1:0] o_rejects,
     output timestamp_t                      o_reject_timestamp,
+    output logic       [REJECT_COUNT_W-1:0] o_rejects_nxt,
+    output timestamp_t                      o_reject_timestamp_nxt,
     output logic       [REJECT_COUNT_W-1:0] o_own_count,
     output timestamp_t                      o_own_timestamp,
     output logic                            o_item,
@@ -199,6 +201,8 @@ module mbf_seq_shadow
   logic                            to_own;
   logic                            to_item;
   logic                            to_tail;
+  logic       [REJECT_COUNT_W-1:0] rejects_nxt;
+  timestamp_t                      reject_timestamp_nxt;
 
   assign room      = i_free_valid && (queue_count_r != 3'(QUEUE_DEPTH));
   assign run_push  = (own_r != '0) && room;
@@ -213,7 +217,27 @@ module mbf_seq_shadow
   assign tail_sum  = SUM_W'(rejects_r) + step;
   assign carry_sum = SUM_W'(i_carry ? rejects_r : '0) + SUM_W'(intake_r[0].behind);
 
+  // Run of the newest line or token after this cycle's decision
+  always_comb begin
+    rejects_nxt          = rejects_r;
+    reject_timestamp_nxt = reject_timestamp_r;
+    if (run_push) begin
+      rejects_nxt = '0;
+    end else if (accept) begin
+      rejects_nxt = saturate(carry_sum);
+      if (!(i_carry && (rejects_r != '0))) begin
+        reject_timestamp_nxt = intake_r[0].behind_timestamp;
+      end
+    end else if (to_tail) begin
+      rejects_nxt = saturate(tail_sum);
+      if (rejects_r == '0) begin
+        reject_timestamp_nxt = intake_r[0].timestamp;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
+    reject_timestamp_r <= reject_timestamp_nxt;
     if (!i_rst_n) begin
       rejects_r     <= '0;
       own_r         <= '0;
@@ -233,18 +257,13 @@ module mbf_seq_shadow
         item_tag_r    <= i_alloc_tag;
         item_count_r  <= own_r;
         own_r         <= '0;
-        rejects_r     <= '0;
         accepted_r    <= accepted_r + 1'b1;
         count_event_r <= 1'b1;
         count_tag_r   <= i_alloc_tag;
         count_value_r <= own_r;
       end else if (accept) begin
         item_r     <= 1'b0;
-        rejects_r  <= saturate(carry_sum);
         accepted_r <= accepted_r + 1'b1;
-        if (!(i_carry && (rejects_r != '0))) begin
-          reject_timestamp_r <= intake_r[0].behind_timestamp;
-        end
       end else if (to_own) begin
         own_r <= saturate(own_sum);
         if (own_r == '0) begin
@@ -255,27 +274,25 @@ module mbf_seq_shadow
         count_event_r <= (item_count_r != REJECT_MAX);
         count_tag_r   <= item_tag_r;
         count_value_r <= saturate(item_sum) - item_count_r;
-      end else if (to_tail) begin
-        rejects_r <= saturate(tail_sum);
-        if (rejects_r == '0) begin
-          reject_timestamp_r <= intake_r[0].timestamp;
-        end
       end
+      rejects_r <= rejects_nxt;
     end
   end
 
-  assign o_run_push         = run_push;
-  assign o_rejects          = rejects_r;
-  assign o_reject_timestamp = reject_timestamp_r;
-  assign o_own_count        = own_r;
-  assign o_own_timestamp    = own_timestamp_r;
-  assign o_item             = item_r;
-  assign o_item_tag         = item_tag_r;
-  assign o_item_count       = item_count_r;
-  assign o_count_event      = count_event_r;
-  assign o_count_tag        = count_tag_r;
-  assign o_count_value      = count_value_r;
-  assign o_lost             = lost_r;
-  assign o_accepted         = accepted_r;
+  assign o_run_push             = run_push;
+  assign o_rejects              = rejects_r;
+  assign o_reject_timestamp     = reject_timestamp_r;
+  assign o_rejects_nxt          = rejects_nxt;
+  assign o_reject_timestamp_nxt = reject_timestamp_nxt;
+  assign o_own_count            = own_r;
+  assign o_own_timestamp        = own_timestamp_r;
+  assign o_item                 = item_r;
+  assign o_item_tag             = item_tag_r;
+  assign o_item_count           = item_count_r;
+  assign o_count_event          = count_event_r;
+  assign o_count_tag            = count_tag_r;
+  assign o_count_value          = count_value_r;
+  assign o_lost                 = lost_r;
+  assign o_accepted             = accepted_r;
 
 endmodule
