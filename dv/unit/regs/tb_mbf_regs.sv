@@ -113,6 +113,8 @@ module tb_mbf_regs;
   line_ctx_t    [ LINE_TAGS-1:0]                   line_ctx;
   timestamp_t                                      sample_count;
   logic                                            seq_lt_req;
+  logic                                            seq_lt_gnt;
+  logic                                            seq_yield;
   line_index_t                                     seq_lt_index;
   logic         [           1:0][            63:0] seq_lt_rdata;
   logic                                            seq_lt_written;
@@ -168,6 +170,8 @@ module tb_mbf_regs;
       .i_sample_count  (sample_count),
       .i_seq_lt_req    (seq_lt_req),
       .i_seq_lt_index  (seq_lt_index),
+      .o_seq_lt_gnt    (seq_lt_gnt),
+      .o_seq_yield     (seq_yield),
       .o_seq_lt_rdata  (seq_lt_rdata),
       .o_seq_lt_written(seq_lt_written),
       .o_seq_entry0    (seq_entry0),
@@ -611,7 +615,7 @@ module tb_mbf_regs;
           lt_word <= lt_word + 1'b1;
           if (lt_word == 4'hF) begin
             line_stretches++;
-            if (hw_count != 16 + hw_seq_cycles) begin
+            if (hw_count != 16) begin
               stretch_errors++;
               fail($sformatf(
                    "line-table stretch took %0d cycles with %0d sequencer reads",
@@ -762,8 +766,8 @@ module tb_mbf_regs;
       if (!entry0_open && (seq_entry0 !== {entry0_model[1], entry0_model[0]})) begin
         fail("entry-0 mirror differs");
       end
-      if (lt_req && seq_lt_req && lt_gnt) fail("delay engine granted over the sequencer");
-      if (lt_req && !seq_lt_req && !lt_gnt) fail("delay engine refused without a sequencer read");
+      if (lt_req && !lt_gnt) fail("delay engine refused");
+      if (seq_lt_gnt !== (seq_lt_req && !lt_req)) fail("sequencer grant differs");
       if (lt_req && !lt_gnt) lt_stalls++;
       if (geo_req && !geo_gnt) fail("geometry request not granted");
       if (!lt_pending && lt_rvalid) fail("line-table rvalid without a grant");
@@ -773,7 +777,7 @@ module tb_mbf_regs;
       lt_expected_known = lt_granted_known;
       lt_granted = lt_req && lt_gnt;
       geo_pending = geo_req && geo_gnt;
-      seq_pending = seq_lt_req;
+      seq_pending = seq_lt_req && seq_lt_gnt;
       if (lt_granted) begin
         lt_granted_data  = lt_model[lt_bank][lt_index][lt_word];
         lt_granted_known = lt_known[lt_bank][lt_index][lt_word];
@@ -1573,16 +1577,18 @@ module tb_mbf_regs;
           "INFO tb_mbf_regs setup traffic: %0d line and %0d geometry stretches, worst read waits line %0d geometry %0d other %0d",
           line_stretches, geo_stretches, worst_line, worst_geo, worst_other);
 
-      // Worst cases: a stretch starts with a sequencer read in the first
-      // access cycle, and the sequencer reads every third cycle
+      // A stretch starts with a sequencer read in the first access cycle. The
+      // setup reads come ahead of the sequencer, so the read waits for that
+      // one sequencer read and the 16 setup reads, and is granted in the
+      // cycle after them (18 wait states, within the bound of 27).
       for (int b = 0; b < 2; b++) begin
         kick_bank  = 1'(b);
         kick_delay = 1;
         kick_line  = 1'b1;
         wait_kick();
         table_access(1'b0, 18'h10000 + 18'(b * 18'h8000) + 18'h10C, 0, 4'h0);
-        if (last_waits != 27)
-          fail($sformatf("line-table read worst case %0d wait states", last_waits));
+        if (last_waits != 18)
+          fail($sformatf("line-table read after a stretch %0d wait states", last_waits));
         kick_geo = 1'b1;
         wait_kick();
         table_access(1'b0, 18'h20000 + 18'(b * 18'h1000) + 18'h38, 0, 4'h0);
@@ -1590,8 +1596,9 @@ module tb_mbf_regs;
           fail($sformatf("geometry read worst case %0d wait states", last_waits));
       end
 
-      // Writes: word 0 of the walk entry waits out the whole stretch, other
-      // words take the port at once, geometry waits for its stretch
+      // Writes: word 0 of the walk entry waits out the 16 setup reads of the
+      // stretch (within the bound of 25), other words take the port at once,
+      // geometry waits for its stretch
       if (!table_write_allowed(TABLE_LINE, !model_active[TABLE_LINE]))
         fail("line-table shadow bank not writable");
       if (!table_write_allowed(TABLE_GEOM, !model_active[TABLE_GEOM]))
@@ -1606,8 +1613,8 @@ module tb_mbf_regs;
       table_access(1'b1,
                    18'h10000 + 18'(!model_active[TABLE_LINE] * 18'h8000) + 18'(walk_index * 128),
                    $urandom, 4'hF);
-      if (last_waits != 25)
-        fail($sformatf("walk-entry write worst case %0d wait states", last_waits));
+      if (last_waits != 16)
+        fail($sformatf("walk-entry write during a stretch %0d wait states", last_waits));
       kick_line = 1'b1;
       wait_kick();
       table_access(
