@@ -902,7 +902,10 @@ module tb_delay #(
     end
     run_lines();
 
-    // Slow grants, then a reset in the middle of a line and lines after it
+    // Slow grants, then a reset in the middle of a line and lines after it.
+    // The block never refuses a setup read, so the setup budget is not
+    // judged while grants are slowed on purpose.
+    $assertoff(0, u_dut.a_setup_budget);
     grant_random = 1'b1;
     load_probe(0, 0, 192, 0.3e-3, 0.0, 1480.0);
     add_line("linear", 0, 0, 40, 30.0e-3, 500, 12.0 * deg, 0.5 * deg, 0.0, 0.0, 0.0, 0.0, 0.0);
@@ -925,6 +928,7 @@ module tb_delay #(
     add_line("linear", 0, 0, 64, 10.0e-3, 400, -30.0 * deg, 0.5 * deg, 0.0, 0.0, 0.0, 0.0, 0.0);
     run_lines();
     grant_random = 1'b0;
+    $asserton(0, u_dut.a_setup_budget);
 
     repeat (20) @(posedge clk);
 
