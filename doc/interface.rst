@@ -258,12 +258,12 @@ access phase. A wait state is an access cycle with PREADY low.
    Any transfer that returns PSLVERR   the first access cycle              0
    Write to a register or flop table   the first access cycle              0
    Read of a register or flop table    the second access cycle             1
-   Write to the line table             the cycle after the first cycle     25
+   Write to the line table             the cycle after the first cycle     20
                                        of the transfer, setup included,
                                        in which the port is free (the
                                        write happens then)
    Write to the geometry table         as for the line table               64
-   Read of the line table              the second cycle after the first    27
+   Read of the line table              the second cycle after the first    22
                                        access cycle in which the port is
                                        free
    Read of the geometry table          as for a line-table read            66
@@ -273,12 +273,12 @@ The flop tables are the apodization window, the filter table and the
 geometry scale. A read of a memory takes at least two wait states.
 
 The bounds follow from the hardware readers. Each line setup reads 16
-line-table words in consecutive grants and then 64 geometry records in
-consecutive cycles, and the reads of the next setup start only after free
-cycles of both memories. The sequencer reads word 0 of the walk entry at
-most once in three cycles while no register write is in progress. The
-longest busy run of a line-table bank is therefore 25 cycles (16 delay-engine
-reads and 9 sequencer reads, the first and last of them sequencer reads), and
+line-table words in consecutive cycles, ahead of the sequencer, and then 64
+geometry records in consecutive cycles, and the reads of the next setup start
+only after free cycles of both memories. A line-table access that has waited
+four cycles makes the sequencer pause (section 5.4.5). The longest busy run
+that a line-table access meets is therefore 20 cycles (4 cycles of sequencer
+reads, then the 16 reads of a setup that starts as the sequencer pauses), and
 that of the geometry memory is 64 cycles. A read asks for the port from the
 first access cycle, a write from the setup cycle.
 

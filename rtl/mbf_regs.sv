@@ -744,11 +744,11 @@ module mbf_regs
 
   // Wait states of an access phase stay within the bounds of the interface
   // specification. The memory bounds rest on the hardware readers: 16
-  // line-table words and 64 geometry records per line setup, and a sequencer
-  // read at most once in three cycles.
+  // line-table words and 64 geometry records per line setup, and at most four
+  // cycles of sequencer reads before the sequencer pauses for the access.
   localparam int WAIT_W = 7;
-  localparam int LINE_READ_WAITS = 27;
-  localparam int LINE_WRITE_WAITS = 25;
+  localparam int LINE_READ_WAITS = 22;
+  localparam int LINE_WRITE_WAITS = 20;
   localparam int GEO_READ_WAITS = 66;
   localparam int GEO_WRITE_WAITS = 64;
 

@@ -1560,7 +1560,7 @@ module tb_mbf_regs;
         else if (is_ram) worst_geo = (last_waits > worst_geo) ? last_waits : worst_geo;
         else worst_other = (last_waits > worst_other) ? last_waits : worst_other;
       end
-      if (worst_line > 27 || worst_geo > 66 || worst_other > 1) begin
+      if (worst_line > 22 || worst_geo > 66 || worst_other > 1) begin
         fail($sformatf(
              "read wait states line %0d geometry %0d other %0d", worst_line, worst_geo, worst_other
              ));
@@ -1580,7 +1580,7 @@ module tb_mbf_regs;
       // A stretch starts with a sequencer read in the first access cycle. The
       // setup reads come ahead of the sequencer, so the read waits for that
       // one sequencer read and the 16 setup reads, and is granted in the
-      // cycle after them (18 wait states, within the bound of 27).
+      // cycle after them (18 wait states, within the bound of 22).
       for (int b = 0; b < 2; b++) begin
         kick_bank  = 1'(b);
         kick_delay = 1;
@@ -1597,7 +1597,7 @@ module tb_mbf_regs;
       end
 
       // Writes: word 0 of the walk entry waits out the 16 setup reads of the
-      // stretch (within the bound of 25), other words take the port at once,
+      // stretch (within the bound of 20), other words take the port at once,
       // geometry waits for its stretch
       if (!table_write_allowed(TABLE_LINE, !model_active[TABLE_LINE]))
         fail("line-table shadow bank not writable");
