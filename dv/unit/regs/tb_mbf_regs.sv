@@ -115,6 +115,7 @@ module tb_mbf_regs;
   logic                                            seq_lt_req;
   logic                                            seq_lt_gnt;
   logic                                            seq_yield;
+  logic                                            seq_req_port;
   line_index_t                                     seq_lt_index;
   logic         [           1:0][            63:0] seq_lt_rdata;
   logic                                            seq_lt_written;
@@ -168,7 +169,7 @@ module tb_mbf_regs;
       .i_tag_busy      (tag_busy),
       .i_line_ctx      (line_ctx),
       .i_sample_count  (sample_count),
-      .i_seq_lt_req    (seq_lt_req),
+      .i_seq_lt_req    (seq_req_port),
       .i_seq_lt_index  (seq_lt_index),
       .o_seq_lt_gnt    (seq_lt_gnt),
       .o_seq_yield     (seq_yield),
@@ -560,6 +561,7 @@ module tb_mbf_regs;
   time    kick_time = 0;
   int     kick_wait = -1;
   int     hw_state = HW_GAP;
+
   int     hw_count = 0;
   int     hw_seq_cycles = 0;
   int     seq_wait = 0;
@@ -567,6 +569,13 @@ module tb_mbf_regs;
   int     line_stretches = 0;
   int     geo_stretches = 0;
   int     stretch_errors = 0;
+
+  // A trigger storm: the sequencer asks in every cycle but its pause cycles.
+  // The kick offset starts a stretch in the first cycle of the pause.
+  localparam int STORM_KICK = 5;
+  bit seq_storm = 1'b0;
+
+  assign seq_req_port = seq_storm ? !seq_yield : seq_lt_req;
 
   task automatic hw_stretch_step();
     bit seq_next;
@@ -767,7 +776,7 @@ module tb_mbf_regs;
         fail("entry-0 mirror differs");
       end
       if (lt_req && !lt_gnt) fail("delay engine refused");
-      if (seq_lt_gnt !== (seq_lt_req && !lt_req)) fail("sequencer grant differs");
+      if (seq_lt_gnt !== (seq_req_port && !lt_req)) fail("sequencer grant differs");
       if (lt_req && !lt_gnt) lt_stalls++;
       if (geo_req && !geo_gnt) fail("geometry request not granted");
       if (!lt_pending && lt_rvalid) fail("line-table rvalid without a grant");
@@ -777,7 +786,7 @@ module tb_mbf_regs;
       lt_expected_known = lt_granted_known;
       lt_granted = lt_req && lt_gnt;
       geo_pending = geo_req && geo_gnt;
-      seq_pending = seq_lt_req && seq_lt_gnt;
+      seq_pending = seq_req_port && seq_lt_gnt;
       if (lt_granted) begin
         lt_granted_data  = lt_model[lt_bank][lt_index][lt_word];
         lt_granted_known = lt_known[lt_bank][lt_index][lt_word];
@@ -1595,6 +1604,20 @@ module tb_mbf_regs;
         if (last_waits != 66)
           fail($sformatf("geometry read worst case %0d wait states", last_waits));
       end
+
+      // During a storm the read first waits four cycles for the sequencer,
+      // whose pause then meets a stretch that starts in the same cycle
+      seq_storm = 1'b1;
+      for (int b = 0; b < 2; b++) begin
+        kick_bank  = 1'(b);
+        kick_delay = STORM_KICK;
+        kick_line  = 1'b1;
+        wait_kick();
+        table_access(1'b0, 18'h10000 + 18'(b * 18'h8000) + 18'h10C, 0, 4'h0);
+        if (last_waits != 22)
+          fail($sformatf("line-table read worst case %0d wait states", last_waits));
+      end
+      seq_storm = 1'b0;
 
       // Writes: word 0 of the walk entry waits out the 16 setup reads of the
       // stretch (within the bound of 20), other words take the port at once,
