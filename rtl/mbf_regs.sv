@@ -49,6 +49,8 @@ module mbf_regs
     // Sequencer
     input  logic                                            i_seq_lt_req,
     input  line_index_t                                     i_seq_lt_index,
+    output logic                                            o_seq_lt_gnt,
+    output logic                                            o_seq_yield,
     output logic         [           1:0][            63:0] o_seq_lt_rdata,
     output logic                                            o_seq_lt_written,
     output logic         [           1:0][            63:0] o_seq_entry0,
@@ -693,6 +695,8 @@ module mbf_regs
       .o_geo_rdata     (o_geo_rdata),
       .i_seq_lt_req    (i_seq_lt_req),
       .i_seq_lt_index  (i_seq_lt_index),
+      .o_seq_lt_gnt    (o_seq_lt_gnt),
+      .o_seq_yield     (o_seq_yield),
       .o_seq_lt_rdata  (o_seq_lt_rdata),
       .o_seq_lt_written(o_seq_lt_written),
       .o_seq_entry0    (o_seq_entry0)
@@ -785,11 +789,11 @@ module mbf_regs
 
   // Wait states of an access phase stay within the bounds of the interface
   // specification. The memory bounds rest on the hardware readers: 16
-  // line-table words and 64 geometry records per line setup, and a sequencer
-  // read at most once in three cycles.
+  // line-table words and 64 geometry records per line setup, and at most four
+  // cycles of sequencer reads before the sequencer pauses for the access.
   localparam int WAIT_W = 7;
-  localparam int LINE_READ_WAITS = 27;
-  localparam int LINE_WRITE_WAITS = 25;
+  localparam int LINE_READ_WAITS = 22;
+  localparam int LINE_WRITE_WAITS = 20;
   localparam int GEO_READ_WAITS = 66;
   localparam int GEO_WRITE_WAITS = 64;
 

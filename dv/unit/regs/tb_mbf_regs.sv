@@ -132,6 +132,9 @@ module tb_mbf_regs;
   line_ctx_t    [ LINE_TAGS-1:0]                   line_ctx;
   timestamp_t                                      sample_count;
   logic                                            seq_lt_req;
+  logic                                            seq_lt_gnt;
+  logic                                            seq_yield;
+  logic                                            seq_req_port;
   line_index_t                                     seq_lt_index;
   logic         [           1:0][            63:0] seq_lt_rdata;
   logic                                            seq_lt_written;
@@ -185,8 +188,10 @@ module tb_mbf_regs;
       .i_tag_busy      (tag_busy),
       .i_line_ctx      (line_ctx),
       .i_sample_count  (sample_count),
-      .i_seq_lt_req    (seq_lt_req),
+      .i_seq_lt_req    (seq_req_port),
       .i_seq_lt_index  (seq_lt_index),
+      .o_seq_lt_gnt    (seq_lt_gnt),
+      .o_seq_yield     (seq_yield),
       .o_seq_lt_rdata  (seq_lt_rdata),
       .o_seq_lt_written(seq_lt_written),
       .o_seq_entry0    (seq_entry0),
@@ -575,6 +580,7 @@ module tb_mbf_regs;
   time    kick_time = 0;
   int     kick_wait = -1;
   int     hw_state = HW_GAP;
+
   int     hw_count = 0;
   int     hw_seq_cycles = 0;
   int     seq_wait = 0;
@@ -582,6 +588,13 @@ module tb_mbf_regs;
   int     line_stretches = 0;
   int     geo_stretches = 0;
   int     stretch_errors = 0;
+
+  // A trigger storm: the sequencer asks in every cycle but its pause cycles.
+  // The kick offset starts a stretch in the first cycle of the pause.
+  localparam int STORM_KICK = 5;
+  bit seq_storm = 1'b0;
+
+  assign seq_req_port = seq_storm ? !seq_yield : seq_lt_req;
 
   task automatic hw_stretch_step();
     bit seq_next;
@@ -630,7 +643,7 @@ module tb_mbf_regs;
           lt_word <= lt_word + 1'b1;
           if (lt_word == 4'hF) begin
             line_stretches++;
-            if (hw_count != 16 + hw_seq_cycles) begin
+            if (hw_count != 16) begin
               stretch_errors++;
               fail($sformatf(
                    "line-table stretch took %0d cycles with %0d sequencer reads",
@@ -781,8 +794,8 @@ module tb_mbf_regs;
       if (!entry0_open && (seq_entry0 !== {entry0_model[1], entry0_model[0]})) begin
         fail("entry-0 mirror differs");
       end
-      if (lt_req && seq_lt_req && lt_gnt) fail("delay engine granted over the sequencer");
-      if (lt_req && !seq_lt_req && !lt_gnt) fail("delay engine refused without a sequencer read");
+      if (lt_req && !lt_gnt) fail("delay engine refused");
+      if (seq_lt_gnt !== (seq_req_port && !lt_req)) fail("sequencer grant differs");
       if (lt_req && !lt_gnt) lt_stalls++;
       if (geo_req && !geo_gnt) fail("geometry request not granted");
       if (!lt_pending && lt_rvalid) fail("line-table rvalid without a grant");
@@ -792,7 +805,7 @@ module tb_mbf_regs;
       lt_expected_known = lt_granted_known;
       lt_granted = lt_req && lt_gnt;
       geo_pending = geo_req && geo_gnt;
-      seq_pending = seq_lt_req;
+      seq_pending = seq_req_port && seq_lt_gnt;
       if (lt_granted) begin
         lt_granted_data  = lt_model[lt_bank][lt_index][lt_word];
         lt_granted_known = lt_known[lt_bank][lt_index][lt_word];
@@ -1594,7 +1607,7 @@ module tb_mbf_regs;
         else if (is_ram) worst_geo = (last_waits > worst_geo) ? last_waits : worst_geo;
         else worst_other = (last_waits > worst_other) ? last_waits : worst_other;
       end
-      if (worst_line > 27 || worst_geo > 66 || worst_other > 1) begin
+      if (worst_line > 22 || worst_geo > 66 || worst_other > 1) begin
         fail($sformatf(
              "read wait states line %0d geometry %0d other %0d", worst_line, worst_geo, worst_other
              ));
@@ -1611,16 +1624,18 @@ module tb_mbf_regs;
           "INFO tb_mbf_regs setup traffic: %0d line and %0d geometry stretches, worst read waits line %0d geometry %0d other %0d",
           line_stretches, geo_stretches, worst_line, worst_geo, worst_other);
 
-      // Worst cases: a stretch starts with a sequencer read in the first
-      // access cycle, and the sequencer reads every third cycle
+      // A stretch starts with a sequencer read in the first access cycle. The
+      // setup reads come ahead of the sequencer, so the read waits for that
+      // one sequencer read and the 16 setup reads, and is granted in the
+      // cycle after them (18 wait states, within the bound of 22).
       for (int b = 0; b < 2; b++) begin
         kick_bank  = 1'(b);
         kick_delay = 1;
         kick_line  = 1'b1;
         wait_kick();
         table_access(1'b0, 18'h10000 + 18'(b * 18'h8000) + 18'h10C, 0, 4'h0);
-        if (last_waits != 27)
-          fail($sformatf("line-table read worst case %0d wait states", last_waits));
+        if (last_waits != 18)
+          fail($sformatf("line-table read after a stretch %0d wait states", last_waits));
         kick_geo = 1'b1;
         wait_kick();
         table_access(1'b0, 18'h20000 + 18'(b * 18'h1000) + 18'h38, 0, 4'h0);
@@ -1628,8 +1643,23 @@ module tb_mbf_regs;
           fail($sformatf("geometry read worst case %0d wait states", last_waits));
       end
 
-      // Writes: word 0 of the walk entry waits out the whole stretch, other
-      // words take the port at once, geometry waits for its stretch
+      // During a storm the read first waits four cycles for the sequencer,
+      // whose pause then meets a stretch that starts in the same cycle
+      seq_storm = 1'b1;
+      for (int b = 0; b < 2; b++) begin
+        kick_bank  = 1'(b);
+        kick_delay = STORM_KICK;
+        kick_line  = 1'b1;
+        wait_kick();
+        table_access(1'b0, 18'h10000 + 18'(b * 18'h8000) + 18'h10C, 0, 4'h0);
+        if (last_waits != 22)
+          fail($sformatf("line-table read worst case %0d wait states", last_waits));
+      end
+      seq_storm = 1'b0;
+
+      // Writes: word 0 of the walk entry waits out the 16 setup reads of the
+      // stretch (within the bound of 20), other words take the port at once,
+      // geometry waits for its stretch
       if (!table_write_allowed(TABLE_LINE, !model_active[TABLE_LINE]))
         fail("line-table shadow bank not writable");
       if (!table_write_allowed(TABLE_GEOM, !model_active[TABLE_GEOM]))
@@ -1644,8 +1674,8 @@ module tb_mbf_regs;
       table_access(1'b1,
                    18'h10000 + 18'(!model_active[TABLE_LINE] * 18'h8000) + 18'(walk_index * 128),
                    $urandom, 4'hF);
-      if (last_waits != 25)
-        fail($sformatf("walk-entry write worst case %0d wait states", last_waits));
+      if (last_waits != 16)
+        fail($sformatf("walk-entry write during a stretch %0d wait states", last_waits));
       kick_line = 1'b1;
       wait_kick();
       table_access(
