@@ -593,6 +593,7 @@ module mbf_tb_top
   `include "mbf_test_interval.svh"
   `include "mbf_test_release.svh"
   `include "mbf_test_random.svh"
+  `include "mbf_test_storm.svh"
 
   initial begin
     longint unsigned limit;
@@ -630,6 +631,9 @@ module mbf_tb_top
       "reset_axi_burst":   test_reset_axi_burst();
       "release":           test_release();
       "random":            test_random();
+      "storm_tags":        test_storm_tags();
+      "storm_sustained":   test_storm_sustained();
+      "storm_walk_write":  test_storm_walk_write();
       default: begin
         bit found;
         run_perf_test(test_name, found);
