@@ -994,34 +994,46 @@ def config_fails(entry, build):
     return any(checks)
 
 
-def walk(block, triggers, build):
-    """Outcome of every trigger: (timestamp, index, cause), cause none for a line."""
-    frame = block.registers.frame_length
-    position = block.registers.walk_pos
-    zero = block.entry(0)
-    outcomes = []
+class Walker:
+    """Scan walk of section 6.2, one decided trigger at a time."""
 
-    def following(i):
-        return 0 if i + 1 >= frame else i + 1
+    def __init__(self, block, build):
+        self.block = block
+        self.build = build
+        self.frame = block.registers.frame_length
+        self.position = block.registers.walk_pos
+        self.restarted = False
 
-    for timestamp, descriptor in triggers:
-        current = block.entry(position)
-        if position != 0 and descriptor == zero.tx_desc and current.tx_desc != zero.tx_desc:
-            cause = DROP_CONFIG if config_fails(zero, build) else DROP_NONE
-            outcomes.append((timestamp, 0, cause))
-            position = following(0)
-            continue
+    def following(self, i):
+        return 0 if i + 1 >= self.frame else i + 1
+
+    def decide(self, descriptor):
+        """(index, cause) of a decided trigger, cause none for a line."""
+        zero = self.block.entry(0)
+        current = self.block.entry(self.position)
+        self.restarted = False
+        if self.position != 0 and descriptor == zero.tx_desc and \
+                current.tx_desc != zero.tx_desc:
+            self.restarted = True
+            self.position = self.following(0)
+            return 0, DROP_CONFIG if config_fails(zero, self.build) else DROP_NONE
         if descriptor != current.tx_desc:
             cause = DROP_SEQUENCE
-        elif position != 0 and current.tx_desc == zero.tx_desc:
+        elif self.position != 0 and current.tx_desc == zero.tx_desc:
             cause = DROP_CONFIG
-        elif config_fails(current, build):
+        elif config_fails(current, self.build):
             cause = DROP_CONFIG
         else:
             cause = DROP_NONE
-        outcomes.append((timestamp, position, cause))
-        position = following(position)
-    return outcomes
+        index = self.position
+        self.position = self.following(self.position)
+        return index, cause
+
+
+def walk(block, triggers, build):
+    """Outcome of every trigger: (timestamp, index, cause), cause none for a line."""
+    walker = Walker(block, build)
+    return [(timestamp, *walker.decide(descriptor)) for timestamp, descriptor in triggers]
 
 
 # ----------------------------------------------------------------------------
@@ -1034,11 +1046,15 @@ SWITCH_MAX     = 16           # cycles a line switch may cost
 SETUP_MIN      = 120          # setup with every table read granted at once
 SETUP_MAX      = 128          # setup budget from leaving the queue
 LOAD_MAX       = 24           # window load after the last needed sample
-DECIDE_FIRST   = 4            # latest decision after a trigger on an idle intake
-DECIDE_STEP    = 3            # decisions in a burst, at least this often
+INTAKE         = 4
+SPACED_MIN     = 8            # triggers this far apart never find the intake full
+SETUP_READS    = 16           # consecutive line-table reads of a setup, no decision then
+SETUP_READ_LAG = 41          # first setup read after leaving the queue, at the latest
 LAG_KEPT       = 2040         # a needed sample this old or younger is never lost
 LAG_LOST       = 2088         # older at a line's first sample is always lost
-REJECTS_MAX    = 255
+REJECTS_MAX    = 65535
+LINE_TAGS      = 16
+RELEASE_SPAN   = 1500         # last descriptor of a tag after its last front beat, bus running
 
 FLAG_EARLY     = 1
 FLAG_OVERRANGE = 2
@@ -1069,6 +1085,7 @@ class Descriptor:
     tap: bool = False
     flags: int = 0
     rejects: int = 0                 # BUSY descriptor: triggers in the run
+    triggers: list = field(default_factory=list)     # triggers that this descriptor records
 
     @property
     def samples(self):
@@ -1090,6 +1107,11 @@ class Firing:
     end: tuple = (0, 0)              # last beat at the front
     late: np.ndarray = None
     run: dict = None                 # BUSY run counted in this firing's context
+    item: bool = False               # run item of the sequencer's own run
+    own: bool = False                # BUSY reject counted in a run of the sequencer
+    undecided: bool = False          # found the intake full
+    release: tuple = (0, 0)          # tag release with the last descriptor
+    adc: bool = False
     early: bool = False
 
 
@@ -1108,63 +1130,222 @@ def _bounds_of_line(firing, leave, previous_end):
     return time_lo, time_hi, nearest, needed
 
 
-def timing(firings):
-    """Queue, BUSY, overrun and front-time bounds of decided triggers.
+def _after_stalls(time, stalls):
+    """First cycle from time on in which the bus is not stalled."""
+    for start, end in sorted(stalls):
+        if start <= time < end:
+            time = end
+    return time
+
+
+def _release_bounds(item, stalls):
+    """Earliest and latest release of a line's or token's tag.
+
+    The tag is freed with its last descriptor, which follows its last beat at
+    the front and cannot be written while the bus is stalled.
+    """
+    low = _after_stalls(item.end[0] + 1, stalls)
+    high = item.end[1] + RELEASE_SPAN
+    for start, end in sorted(stalls):
+        if start < high and end > item.end[1]:
+            high += end - max(start, item.end[1])
+    return low, high
+
+
+def _late_pairs(firing, time_lo, time_hi):
+    """Pairs whose sample is surely overwritten at the line's first sample."""
+    ptr, _, _, active = firing.pairs
+    lag_lo = time_lo[:, None, None] - firing.timestamp - ptr
+    lag_hi = time_hi[:, None, None] - firing.timestamp - ptr
+    late = np.zeros_like(active)
+    late[0] = lag_lo[0] > LAG_LOST
+    open_pairs = active & ~late & (lag_hi > LAG_KEPT)
+    if not (active & late)[0].any() and open_pairs.any():
+        raise Undecided(f"line at {firing.timestamp}: ring overrun or not, "
+                        f"lag {int(lag_lo[active].min())} to {int(lag_hi[active].max())}")
+    return late
+
+
+def _count(run, number):
+    if run["count"] < REJECTS_MAX:
+        run["count"] += 1
+        run["triggers"].append(number)
+
+
+class _Sequencer:
+    """Firing queue, tags, setup reads and BUSY runs while triggers are decided."""
+
+    def __init__(self, stalls):
+        self.stalls = stalls
+        self.sequence = []           # triggers and run items in firing order
+        self.queued = []
+        self.holders = []
+        self.setups = []             # earliest and latest first read of each line setup
+        self.previous_start = (-(1 << 40), -(1 << 40))
+        self.previous_end = (-(1 << 40), -(1 << 40))
+        self.newest = None
+        self.own = None              # the sequencer's own run, not yet queued
+
+    def stopped(self, low, high):
+        """Decision window (low, high) moved past the setup reads it meets.
+
+        A setup reads in SETUP_READS cycles from a first read in [first,
+        last], so every cycle from last to first + SETUP_READS - 1 surely has
+        a read and the decision cannot be earlier than first + SETUP_READS.
+        """
+        for first, last in self.setups:
+            if last <= low < first + SETUP_READS:
+                low = first + SETUP_READS
+            if first <= high and last + SETUP_READS >= low:
+                high = max(high, last + SETUP_READS + 1)
+        return low, high
+
+    def queue(self, item):
+        """A line, token or run item enters the firing queue at item.decide."""
+        item.leave = (max(item.decide[0], self.previous_start[0]),
+                      max(item.decide[1], self.previous_start[1]))
+        if item.cause != DROP_NONE:
+            item.start = (max(item.leave[0], self.previous_end[0] + 1),
+                          max(item.leave[1], self.previous_end[1] + SWITCH_MAX))
+            item.end = item.start
+        else:
+            time_lo, time_hi, _, _ = _bounds_of_line(item, item.leave, self.previous_end)
+            item.start = (int(time_lo[0]), int(time_hi[0]))
+            item.end = (int(time_lo[-1]), int(time_hi[-1]))
+            item.late = _late_pairs(item, time_lo, time_hi)
+            self.setups.append((item.leave[0], item.leave[1] + SETUP_READ_LAG))
+        item.release = _release_bounds(item, self.stalls)
+        self.previous_start, self.previous_end = item.start, item.end
+        self.queued = [q for q in self.queued if q.leave[1] > item.decide[0]] + [item]
+        self.holders = [q for q in self.holders if q.release[1] > item.decide[0]] + [item]
+        self.newest = item
+
+    def queue_own_run(self, window):
+        """Queues the sequencer's run as a run item once a tag is free.
+
+        The item goes ahead of a decision in window when a tag is surely free
+        before it, and the run stays when no tag is free by then. Either may
+        hold within the bounds, and then the model refuses to guess. Returns
+        whether the item was queued.
+        """
+        if self.own is None:
+            return False
+        free = (min(q.release[0] for q in self.holders), min(q.release[1] for q in self.holders))
+        if window is not None and free[1] >= window[0]:
+            if free[0] <= window[1]:
+                raise Undecided(f"decision in {window}: BUSY run item queued ahead of it or not")
+            return False
+        run, self.own = self.own, None
+        item = Firing(run["timestamp"], run["index"], None, DROP_BUSY, run=run, item=True)
+        item.decide = free
+        self.queue(item)
+        self.sequence.append(item)
+        return True
+
+    def reject(self, firing, number):
+        """Counts a BUSY reject in the run that holds it."""
+        newest = self.newest
+        if self.own is None and newest is not None and newest.leave[0] > firing.decide[1]:
+            if newest.run is None:
+                newest.run = dict(count=0, timestamp=firing.timestamp, index=firing.index,
+                                  triggers=[])
+            firing.own = newest.item
+            _count(newest.run, number)
+        elif self.own is not None or newest is None or newest.leave[1] <= firing.decide[0]:
+            if self.own is None:
+                self.own = dict(count=0, timestamp=firing.timestamp, index=firing.index,
+                                triggers=[])
+            firing.own = True
+            _count(self.own, number)
+        else:
+            raise Undecided(f"trigger at {firing.timestamp}: BUSY run owner unclear")
+
+
+def timing(triggers, walker, prepare, stalls=()):
+    """Decisions, queue, tags, BUSY runs and front-time bounds of triggers.
+
+    Triggers are (timestamp, tx_desc) in arrival order. The four-entry intake
+    is decided one trigger per cycle, except while a line setup reads the
+    line table (SETUP_READS cycles from up to SETUP_READ_LAG cycles after the
+    line leaves the firing queue) and in the cycle in which a run item is
+    queued. A trigger that finds the intake full is not decided: it takes no
+    walk step and is counted as BUSY right after the trigger ahead of it,
+    with the walk position after that one.
 
     Lines leave the four-entry firing queue for the delay engine's shadow
     line when the line ahead of them has taken its start beat, set up in
-    SETUP_MIN to SETUP_MAX cycles and follow each other at the front. A trigger
-    that finds the queue full is BUSY. An outcome that the bounds leave open
-    raises Undecided.
+    SETUP_MIN to SETUP_MAX cycles and follow each other at the front. A line
+    or token holds one of 16 tags from its decision to its last descriptor,
+    which the bus cannot write inside a stall (start, end). A trigger that
+    finds the queue full or no free tag is BUSY. It is counted in the newest
+    item while that one is in the queue, and otherwise in the sequencer's own
+    run, which becomes a run item as soon as a tag is free.
+
+    prepare(firing) fills in the entry of a decided trigger. Returns every
+    trigger as a Firing, and the triggers and run items in firing order. An
+    outcome that the bounds leave open raises Undecided.
     """
-    queued = []
-    previous_start = (-(1 << 40), -(1 << 40))
-    previous_end = (-(1 << 40), -(1 << 40))
-    decide_hi = -(1 << 40)
-    newest = None
-    for firing in firings:
-        decide_hi = max(firing.timestamp + DECIDE_FIRST, decide_hi + DECIDE_STEP)
-        firing.decide = (firing.timestamp + 1, decide_hi)
+    state = _Sequencer(stalls)
+    firings = []
+    intake = []                      # decision windows of the triggers that were decided
+    ahead = None
+    for number, (timestamp, descriptor) in enumerate(triggers):
+        firing = Firing(timestamp, walker.position, None, DROP_NONE)
+        firings.append(firing)
+
+        # Intake, which never overflows while triggers are SPACED_MIN apart
+        recent = intake[-INTAKE:]
+        times = [t for t, _ in triggers[max(0, number - INTAKE):number + 1]]
+        spaced = all(b - a >= SPACED_MIN for a, b in zip(times, times[1:]))
+        if spaced:
+            recent = []
+        if len(recent) == INTAKE and all(d[0] > timestamp for d in recent):
+            firing.busy = firing.undecided = True
+            firing.decide = ahead.decide
+            state.sequence.append(firing)
+            if ahead.busy:
+                state.reject(firing, number)
+            else:
+                if ahead.run is None:
+                    ahead.run = dict(count=0, timestamp=timestamp, index=firing.index,
+                                     triggers=[])
+                _count(ahead.run, number)
+            continue
+        if len(recent) == INTAKE and all(d[1] >= timestamp for d in recent):
+            raise Undecided(f"trigger at {timestamp}: intake full or not")
+
+        # Decision: one per cycle, later after a restart whose word is not
+        # kept, setup reads or a run item
+        low = max(timestamp + 1, ahead.decide[0] + 1 if ahead else 0)
+        high = max(timestamp + 1, ahead.decide[1] + 1 if ahead else 0)
+        firing.index, firing.cause = walker.decide(descriptor)
+        if walker.restarted:
+            high += 1
+        if state.queue_own_run(state.stopped(low, high)):
+            high += 1
+        firing.decide = state.stopped(low, high)
+        intake.append(firing.decide)
+        ahead = firing
+        prepare(firing)
+        state.sequence.append(firing)
+
+        queued = state.queued
         surely = sum(1 for q in queued if q.leave[0] > firing.decide[1])
         maybe = sum(1 for q in queued if q.leave[1] > firing.decide[0])
-        if surely >= FIRING_QUEUE:
+        held = sum(1 for q in state.holders if q.release[0] > firing.decide[1])
+        held_maybe = sum(1 for q in state.holders if q.release[1] > firing.decide[0])
+        if surely >= FIRING_QUEUE or held >= LINE_TAGS:
             firing.busy = True
         elif maybe >= FIRING_QUEUE:
-            raise Undecided(f"trigger at {firing.timestamp}: firing queue full or not")
+            raise Undecided(f"trigger at {timestamp}: firing queue full or not")
+        elif held_maybe >= LINE_TAGS:
+            raise Undecided(f"trigger at {timestamp}: a free line tag or not")
         if firing.busy:
-            if newest is None or newest.leave[0] <= firing.decide[1] and \
-                    newest.leave[1] > firing.decide[0]:
-                raise Undecided(f"trigger at {firing.timestamp}: BUSY run owner unclear")
-            if newest.run is None:
-                newest.run = dict(count=0, timestamp=firing.timestamp, index=firing.index)
-            newest.run["count"] = min(newest.run["count"] + 1, REJECTS_MAX)
-            continue
-
-        firing.leave = (max(firing.decide[0], previous_start[0]),
-                        max(firing.decide[1], previous_start[1]))
-        if firing.cause != DROP_NONE:
-            firing.start = (max(firing.leave[0], previous_end[0] + 1),
-                            max(firing.leave[1], previous_end[1] + SWITCH_MAX))
-            firing.end = firing.start
+            state.reject(firing, number)
         else:
-            time_lo, time_hi, nearest, needed = _bounds_of_line(firing, firing.leave,
-                                                                previous_end)
-            firing.start = (int(time_lo[0]), int(time_hi[0]))
-            firing.end = (int(time_lo[-1]), int(time_hi[-1]))
-            ptr, _, _, active = firing.pairs
-            lag_lo = time_lo[:, None, None] - firing.timestamp - ptr
-            lag_hi = time_hi[:, None, None] - firing.timestamp - ptr
-            late = np.zeros_like(active)
-            late[0] = lag_lo[0] > LAG_LOST
-            open_pairs = active & ~late & (lag_hi > LAG_KEPT)
-            if not (active & late)[0].any() and open_pairs.any():
-                raise Undecided(f"line at {firing.timestamp}: ring overrun or not, "
-                                f"lag {int(lag_lo[active].min())} to {int(lag_hi[active].max())}")
-            firing.late = late
-        previous_start, previous_end = firing.start, firing.end
-        queued = [q for q in queued if q.leave[1] > firing.decide[0]] + [firing]
-        newest = firing
-    return firings
+            state.queue(firing)
+    state.queue_own_run(None)
+    return firings, state.sequence
 
 
 def _early_flags(firings):
@@ -1178,19 +1359,17 @@ def _early_flags(firings):
 
 
 def _adc_causes(firings, gaps):
-    """Lines that an ADC valid gap before sample g falls inside."""
-    causes = {}
-    for number, firing in enumerate(firings):
+    """Marks the lines that an ADC valid gap before sample g falls inside."""
+    for firing in firings:
         if firing.busy or firing.cause != DROP_NONE:
             continue
         for sample, _ in gaps:
             if not firing.timestamp < sample:
                 continue
             if sample <= firing.end[0]:
-                causes[number] = DROP_ADC
+                firing.adc = True
             elif sample <= firing.end[1]:
                 raise Undecided(f"gap at {sample}: inside the line at {firing.timestamp} or not")
-    return causes
 
 
 def _place(entry):
@@ -1199,10 +1378,11 @@ def _place(entry):
 
 
 def _busy_descriptor(run):
-    return Descriptor(run["index"], run["timestamp"], 3, DROP_BUSY, rejects=run["count"])
+    return Descriptor(run["index"], run["timestamp"], 3, DROP_BUSY, rejects=run["count"],
+                      triggers=list(run["triggers"]))
 
 
-def run(block, codes, overrange, triggers, build=None, gaps=(), info=None):
+def run(block, codes, overrange, triggers, build=None, gaps=(), info=None, stalls=()):
     """Descriptors that a programmed block writes for an ADC stream.
 
     Codes and overrange are (64 lanes, samples), ADC sample index on axis 1.
@@ -1215,7 +1395,10 @@ def run(block, codes, overrange, triggers, build=None, gaps=(), info=None):
     the member count. Any member place taken by a drop, a token or a BUSY
     reject makes it a COMPOUND drop. A BUSY run follows the descriptor that
     covers the line or token it was counted in, so a run counted in a member
-    follows its group's descriptor.
+    follows its group's descriptor. A run of the sequencer is a run item in
+    firing order, which breaks off an open group. Stalls are (start, end)
+    sample windows in which the bus takes no write. Every descriptor lists in
+    triggers the numbers of the triggers it records.
     """
     build = build or Build()
     regs = block.registers
@@ -1223,16 +1406,16 @@ def run(block, codes, overrange, triggers, build=None, gaps=(), info=None):
                                  regs.dead_channels, regs.lane_map)
     tables = block.tables()
 
-    firings = []
-    for timestamp, index, cause in walk(block, triggers, build):
-        firing = Firing(timestamp, index, block.entry(index), cause)
-        if cause == DROP_NONE:
+    def prepare(firing):
+        firing.entry = block.entry(firing.index)
+        if firing.cause == DROP_NONE:
             firing.pairs = needed_pairs(firing.entry, tables, build.has_wave_tx,
                                         build.accept_cutoff)
-        firings.append(firing)
-    timing(firings)
+
+    firings, sequence = timing(triggers, Walker(block, build), prepare, stalls)
+    numbers = {id(f): n for n, f in enumerate(firings)}
     _early_flags(firings)
-    adc = _adc_causes(firings, gaps)
+    _adc_causes(firings, gaps)
     if info is not None:
         info["early"] = any(f.early for f in firings)
         info["busy"] = sum(f.busy for f in firings)
@@ -1257,16 +1440,28 @@ def run(block, codes, overrange, triggers, build=None, gaps=(), info=None):
         else:
             descriptors.append(Descriptor(group["index"], group["timestamp"], 3, DROP_COMPOUND,
                                           members=group["member"] + 1, beams=group["beams"]))
+        descriptors[-1].triggers = list(group["items"])
         descriptors.extend(_busy_descriptor(r) for r in group["runs"])
         group = None
 
-    for number, firing in enumerate(firings):
+    for firing in sequence:
+        if firing.item:
+            if group is not None:
+                close_group()
+            descriptors.append(_busy_descriptor(firing.run))
+            continue
+        if firing.undecided and group is not None:
+            raise Undecided(f"trigger at {firing.timestamp}: undecided inside a compounding "
+                            "group, whose place counting the model leaves out")
+        if firing.own or firing.undecided:
+            continue
+        number = numbers[id(firing)]
         entry = firing.entry
         result = None
         if not firing.busy and firing.cause == DROP_NONE:
             result = line(values, flags, firing.timestamp, entry, tables, build.has_wave_tx,
                           build.accept_cutoff, firing.late, firing.pairs)
-            if number in adc and result.cause == DROP_NONE:
+            if firing.adc and result.cause == DROP_NONE:
                 result.cause = DROP_ADC
         size = _place(entry)
         continues = (group is not None and size > 1 and size == group["size"]
@@ -1282,12 +1477,13 @@ def run(block, codes, overrange, triggers, build=None, gaps=(), info=None):
                              member=entry.comp_member, dropped=entry.comp_member != 0,
                              index=firing.index, timestamp=firing.timestamp, runs=[], iq=[],
                              weights=[], overrange=0, flags=0, saturated=False,
-                             beams=entry.beams_minus_one + 1, queued=0)
+                             beams=entry.beams_minus_one + 1, queued=0, items=[])
             group["member"] = entry.comp_member
             group["dropped"] |= result is None or result.cause != DROP_NONE
             if not firing.busy:
                 group.update(index=firing.index, timestamp=firing.timestamp,
                              beams=entry.beams_minus_one + 1, queued=group["queued"] + 1)
+                group["items"].append(number)
             if firing.run is not None:
                 group["runs"].append(firing.run)
             if result is not None and result.cause == DROP_NONE:
@@ -1327,6 +1523,7 @@ def run(block, codes, overrange, triggers, build=None, gaps=(), info=None):
                                               lanes=beam_lanes(result.iq, beams),
                                               overrange=result.overrange, beams=beams,
                                               flags=line_flags))
+        descriptors[-1].triggers = [number]
         if firing.run is not None:
             descriptors.append(_busy_descriptor(firing.run))
     if group is not None:
@@ -1338,6 +1535,34 @@ def run(block, codes, overrange, triggers, build=None, gaps=(), info=None):
         if d.state == 2 and 4 * len(d.lanes) > stride:
             d.state, d.cause, d.lanes = 3, DROP_OVERFLOW, []
     return descriptors
+
+
+def record_problems(descriptors, count):
+    """Breaches of the rule that every trigger is in exactly one descriptor.
+
+    A line or token records its own trigger, a group the lines and tokens it
+    took and a BUSY descriptor its run. Lines, tokens and groups are written
+    in the order of the last trigger they record.
+    """
+    problems = []
+    recorded = sorted(t for d in descriptors for t in d.triggers)
+    if recorded != list(range(count)):
+        missing = sorted(set(range(count)) - set(recorded))
+        twice = sorted({t for t in recorded if recorded.count(t) > 1})
+        problems.append(f"{count} triggers: missing {missing[:8]}, twice {twice[:8]}")
+    last = -1
+    for n, d in enumerate(descriptors):
+        if not d.triggers:
+            problems.append(f"descriptor {n} records no trigger")
+            continue
+        if d.cause == DROP_BUSY:
+            if d.rejects != min(len(d.triggers), REJECTS_MAX):
+                problems.append(f"descriptor {n}: run of {d.rejects} for {len(d.triggers)} triggers")
+            continue
+        if max(d.triggers) <= last:
+            problems.append(f"descriptor {n} out of firing order")
+        last = max(d.triggers)
+    return problems
 
 
 EVENT_BITS     = {DROP_NONE: 0, DROP_SEQUENCE: 1, DROP_BUSY: 2, DROP_CONFIG: 3, DROP_OVERRUN: 4,

@@ -20,6 +20,7 @@ import mbf_scene
 
 GAP_FILE       = "gaps.txt"
 READ_FILE      = "reads.txt"
+STALL_FILE     = "stalls.txt"
 DESCRIPTOR_FILE = "descriptors.txt"
 SLACK          = 256          # samples after the last needed one before a relaxed trigger
 GAP_OFFSET     = 8            # ADC gap this many samples after its line's trigger
@@ -32,6 +33,8 @@ READ_ENTRIES   = 8            # line-table entries read in each bank
 BAD_DESC       = 0xEE         # a descriptor that no entry expects
 TEMPLATES      = ("focused", "plane40", "plane0", "diverging")
 CAUSES         = ("config", "sequence", "busy", "adc", "overrun", "window", "delay")
+STORM_LEAD     = 2000         # samples from the last line that holds a tag to the storm
+STALL_TAIL     = 1200         # bus stall past the last storm trigger
 
 
 @dataclass
@@ -42,6 +45,7 @@ class Shot:
     gap: float = None                # samples after the previous trigger, None for relaxed
     desc: int = None                 # trigger descriptor, the entry's own when None
     adc_gap: bool = False
+    stall: int = None                # bus stalled this many samples from the trigger
 
 
 # ----------------------------------------------------------------------------
@@ -241,9 +245,36 @@ def interval_scan(scene, lines=100):
     return shots
 
 
+def tag_storm(scene, storm=100, length=16, after=4, stall=True, token=False, spacing=1):
+    """Every tag held by lines whose descriptors the bus holds back, then a storm.
+
+    Sixteen short lines at the shortest interval take every tag while the bus
+    is stalled. The storm starts once the last of them has surely left the
+    firing queue, so no queued line can count it and the sequencer keeps the
+    run. The bus runs again after the storm, and the first trigger after it
+    (a token when token is set) comes once every tag is surely free. Storm
+    triggers are spacing cycles apart.
+    """
+    base = templates(scene)
+    short = replace(base[0], length=length)
+    interval = bm.min_interval(length)
+    shots = [Shot(replace(short), 0, gap=interval) for _ in range(bm.LINE_TAGS)]
+    shots[0].gap = None
+    burst = [Shot(replace(short), 0, gap=spacing) for _ in range(storm)]
+    burst[0].gap = STORM_LEAD
+    span = (bm.LINE_TAGS - 1) * interval + STORM_LEAD + storm * spacing + STALL_TAIL
+    if stall:
+        shots[0].stall = span
+    rest = [Shot(replace(short), 0, gap=interval) for _ in range(after)]
+    rest[0].gap = STALL_TAIL + bm.RELEASE_SPAN + interval
+    if token:
+        rest[0].desc = BAD_DESC
+    return shots + burst + rest
+
+
 PLANS = dict(member_drops=member_drops, busy_group=busy_group, bursts=bursts,
              delay_steps=delay_steps, last_token=last_token, short_lines=short_lines,
-             interval_scan=interval_scan)
+             interval_scan=interval_scan, tag_storm=tag_storm)
 
 
 # ----------------------------------------------------------------------------
@@ -323,6 +354,11 @@ def backlog(shots, last):
     return total
 
 
+def stalls_of(shots, times):
+    """Bus stall windows (start, end) in samples from the first trigger."""
+    return [(t, t + shot.stall) for t, shot in zip(times, shots) if shot.stall]
+
+
 def zero_run(scene, shots, tables=None):
     """Descriptors of a plan on silent ADC data, for rule checks."""
     tables = tables or mbf_scene.bit_tables(scene)
@@ -334,7 +370,8 @@ def zero_run(scene, shots, tables=None):
                 for t, e, shot in zip(times, entries, shots)]
     gaps = [(t + GAP_OFFSET, GAP_CYCLES) for t, shot in zip(times, shots) if shot.adc_gap]
     codes = np.zeros((bm.CHANNELS, total), dtype=np.int64)
-    return bm.run(block, codes, np.zeros_like(codes, dtype=bool), triggers, gaps=gaps), times
+    return bm.run(block, codes, np.zeros_like(codes, dtype=bool), triggers, gaps=gaps,
+                  stalls=stalls_of(shots, times)), times
 
 
 def generate(path, out):
@@ -381,7 +418,11 @@ def generate(path, out):
                 for t, shot in zip(times, shots)]
     gaps = [(t + GAP_OFFSET, GAP_CYCLES) for t, shot in zip(times, shots) if shot.adc_gap]
     info = {}
-    descriptors = bm.run(block, codes, flags, triggers, gaps=gaps, info=info)
+    stalls = stalls_of(shots, times)
+    descriptors = bm.run(block, codes, flags, triggers, gaps=gaps, info=info, stalls=stalls)
+    problems = bm.record_problems(descriptors, len(triggers))
+    if problems:
+        raise RuntimeError("trigger record: " + "; ".join(problems))
     events, fixed = bm.expected_events(descriptors, info["early"])
 
     os.makedirs(out, exist_ok=True)
@@ -396,6 +437,9 @@ def generate(path, out):
     with open(os.path.join(out, GAP_FILE), "w") as handle:
         for sample, cycles in gaps:
             handle.write(f"G {sample} {cycles}\n")
+    with open(os.path.join(out, STALL_FILE), "w") as handle:
+        for start, end in stalls:
+            handle.write(f"B {start} {end}\n")
     with open(os.path.join(out, READ_FILE), "w") as handle:
         if reads:
             handle.write(f"S {times[2]}\n")
