@@ -468,8 +468,10 @@ module mbf_scoreboard
           fail($sformatf("line %0d: table index %0d, expected %0d", n, record.desc.index, want.index
                ));
         end
+        // A run item of the sequencer may follow the BUSY descriptor of the
+        // line ahead of it, so only the first descriptor is ruled out.
         if (want.cause == DROP_BUSY) begin
-          if (n == first_line || is_busy(lines[n-1].desc)) begin
+          if (n == first_line) begin
             fail($sformatf("line %0d: BUSY descriptor not after a line or token", n));
           end
           if (record.desc.overrange_count != want.rejects || record.had_in_progress ||

@@ -122,6 +122,30 @@ task automatic play_gaps(string name, longint base);
   $fclose(handle);
 endtask
 
+// Bus stalls: ready held low on the AXI write channels between two samples
+task automatic play_stalls(string name, longint base);
+  int     handle;
+  longint start;
+  longint finish;
+  longint starts  [$];
+  longint finishes[$];
+  handle = $fopen(name, "r");
+  if (handle == 0) test_fail($sformatf("cannot open %s", name));
+  while ($fscanf(handle, " B %d %d", start, finish) == 2) begin
+    starts.push_back(base + start);
+    finishes.push_back(base + finish);
+  end
+  $fclose(handle);
+  foreach (starts[i]) begin
+    while (adc_index < starts[i]) @(posedge clk);
+    u_axi.stall = 1'b1;
+    $display("RELEASE: bus stalled from sample %0d", adc_index);
+    while (adc_index < finishes[i]) @(posedge clk);
+    u_axi.stall = 1'b0;
+    $display("RELEASE: bus running from sample %0d", adc_index);
+  end
+endtask
+
 // Table reads issued back to back once the scan has started
 task automatic play_reads(string name, longint base);
   int          handle;
@@ -339,6 +363,7 @@ task automatic test_release();
   play_gaps({folder, "/gaps.txt"}, base);
   fork
     play_reads({folder, "/reads.txt"}, base);
+    play_stalls({folder, "/stalls.txt"}, base);
   join_none
 
   release_wait(release_wanted.size(), last, longint'(last - adc_index) + RELEASE_DRAIN);

@@ -19,7 +19,9 @@ int storm_status_seen = 0;
 // ----------------------------------------------------------------------------
 // Helpers
 // ----------------------------------------------------------------------------
-// Fires the entry that the walk expects, so every trigger is a line or BUSY
+// Fires the entry that the walk expects, so every trigger is a line or BUSY.
+// The storms use a frame of one entry, because a trigger that finds the intake
+// full takes no walk step and would put a longer frame out of step.
 task automatic storm_fire(longint sample);
   fire(sample, walk.entry_desc[walk.position]);
 endtask
@@ -113,8 +115,7 @@ task automatic test_storm_tags();
   int          fills = 0;
   int          n;
   lines.push_back(storm_entry(8'd9, STORM_SHORT));
-  lines.push_back(storm_entry(8'd10, STORM_SHORT));
-  bring_up(lines, 2);
+  bring_up(lines, 1);
 
   u_axi.ready_low_percent = 99;
   u_axi.response_latency = 300;
@@ -177,15 +178,13 @@ task automatic run_sustained_storm(string name, bit walk_write);
   longint      first;
   longint      sample;
   longint      last;
-  int          frame = walk_write ? 1 : 2;
   int          taken;
   int          waits_max = 0;
   int          writes = 0;
   logic [31:0] written = '0;
   logic [31:0] value;
   lines.push_back(storm_entry(8'd9, STORM_LENGTH));
-  if (!walk_write) lines.push_back(storm_entry(8'd10, STORM_LENGTH));
-  bring_up(lines, frame);
+  bring_up(lines, 1);
 
   first = next_firing_sample();
   for (int k = 0; k < STORM_CYCLES; k++) storm_fire(first + k);
