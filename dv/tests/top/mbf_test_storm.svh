@@ -5,6 +5,7 @@
 localparam int STORM_INTERVAL = 144;        // shortest firing interval of a short line
 localparam int STORM_SHORT = 16;            // line length of the held-tag storm
 localparam int STORM_LENGTH = 64;           // line length of the sustained storms
+localparam int STORM_START = 64;            // start sample, so a line waits little for data
 localparam int STORM_TAGS_RUN = 200;        // triggers while every tag is held
 localparam int STORM_CYCLES = 2000;         // triggers of a sustained storm
 localparam int STORM_AFTER = 6;             // relaxed lines after a storm
@@ -96,7 +97,7 @@ function automatic int lines_between(longint first, longint last);
 endfunction
 
 function automatic line_entry_t storm_entry(tx_desc_t desc, int length);
-  return focused_entry(desc, 1, length, 1, LINE_START_SAMPLE);
+  return focused_entry(desc, 1, length, 1, STORM_START);
 endfunction
 
 // ----------------------------------------------------------------------------
@@ -169,8 +170,8 @@ endtask
 // ----------------------------------------------------------------------------
 // Lines run as fast as the firing queue releases them. With setup bounded at
 // any trigger rate, a line leaves the front at least once in every shortest
-// firing interval, so the storm yields at least that many lines and none is
-// dropped. With walk_write set, word 0 of the walk entry is written in the
+// firing interval once the first line has its data, so the storm yields at
+// least that many lines and none is dropped. With walk_write set, word 0 of the walk entry is written in the
 // shadow bank all through the storm.
 task automatic run_sustained_storm(string name, bit walk_write);
   line_entry_t lines[$];
@@ -179,6 +180,7 @@ task automatic run_sustained_storm(string name, bit walk_write);
   longint      sample;
   longint      last;
   int          taken;
+  int          least;
   int          waits_max = 0;
   int          writes = 0;
   logic [31:0] written = '0;
@@ -223,11 +225,13 @@ task automatic run_sustained_storm(string name, bit walk_write);
   u_scoreboard.replay(log_start);
   check_trigger_record(name);
 
+  // The first line waits up to two intervals for its data and setup
   taken = lines_between(first, first + STORM_CYCLES - 1);
+  least = (STORM_CYCLES - 2 * STORM_INTERVAL) / STORM_INTERVAL;
   $display("STORM: %0d lines from %0d storm triggers", taken, STORM_CYCLES);
-  if (taken < STORM_CYCLES / STORM_INTERVAL) begin
+  if (taken < least) begin
     test_fail($sformatf("%0d lines in a storm of %0d cycles, at least %0d expected", taken,
-                        STORM_CYCLES, STORM_CYCLES / STORM_INTERVAL));
+                        STORM_CYCLES, least));
   end
   if (walk_write) begin
     read_reg(line_word_addr(1 - shadow_bank, 0, 0), value);
