@@ -632,6 +632,7 @@ module mbf_tb_top
       "release":           test_release();
       "random":            test_random();
       "storm_tags":        test_storm_tags();
+      "storm_tags_drain":  test_storm_tags_drain();
       "storm_sustained":   test_storm_sustained();
       "storm_walk_write":  test_storm_walk_write();
       default: begin

@@ -7,6 +7,7 @@ localparam int STORM_SHORT = 16;            // line length of the held-tag storm
 localparam int STORM_LENGTH = 64;           // line length of the sustained storms
 localparam int STORM_START = 64;            // start sample, so a line waits little for data
 localparam int STORM_TAGS_RUN = 200;        // triggers while every tag is held
+localparam int STORM_DRAIN_RUN = 1500;      // triggers of the storm that outlasts the stall
 localparam int STORM_CYCLES = 2000;         // triggers of a sustained storm
 localparam int STORM_AFTER = 6;             // relaxed lines after a storm
 localparam int STORM_WALK_WRITES = 24;      // walk-entry writes during a storm
@@ -107,13 +108,16 @@ endfunction
 // descriptors and keep their tags. Lines are fired at the shortest interval
 // until STATUS shows all 16 tags in use and an empty firing queue, then a
 // trigger comes in every cycle. No queued line can count those triggers.
-task automatic test_storm_tags();
+// With drain set, the storm is longer and the bus runs again part-way
+// through it, so tags free up while triggers still come in.
+task automatic run_storm_tags(string name, bit drain);
   line_entry_t lines[$];
   longint      sample;
   longint      storm_first;
   longint      last;
   int          queued, tags;
   int          fills = 0;
+  int          count;
   int          n;
   lines.push_back(storm_entry(8'd9, STORM_SHORT));
   bring_up(lines, 1);
@@ -135,8 +139,14 @@ task automatic test_storm_tags();
   $display("STORM: all %0d tags held, queue empty, after %0d lines", tags, fills);
 
   storm_first = adc_index + 8;
-  for (int k = 0; k < STORM_TAGS_RUN; k++) storm_fire(storm_first + k);
-  last = storm_first + STORM_TAGS_RUN - 1;
+  count = drain ? STORM_DRAIN_RUN : STORM_TAGS_RUN;
+  for (int k = 0; k < count; k++) storm_fire(storm_first + k);
+  last = storm_first + count - 1;
+  if (drain) begin
+    wait_sample(storm_first + STORM_TAGS_RUN);
+    u_axi.ready_low_percent = 30;
+    u_axi.response_latency = 32;
+  end
   wait_sample(last + 1);
   storm_status(queued, tags);
   $display("STORM: after the storm %0d queued, %0d tags", queued, tags);
@@ -157,12 +167,20 @@ task automatic test_storm_tags();
   storm_drain(last);
 
   u_scoreboard.replay(log_start);
-  check_trigger_record("storm_tags");
+  check_trigger_record(name);
   n = descriptor_of(storm_first);
   if (n < 0 || !is_busy(u_scoreboard.lines[n].desc)) begin
     test_fail($sformatf("trigger at %0d, with every tag held, is not the start of a BUSY run",
                         storm_first));
   end
+endtask
+
+task automatic test_storm_tags();
+  run_storm_tags("storm_tags", 1'b0);
+endtask
+
+task automatic test_storm_tags_drain();
+  run_storm_tags("storm_tags_drain", 1'b1);
 endtask
 
 // ----------------------------------------------------------------------------
