@@ -11,6 +11,7 @@ localparam int STORM_DRAIN_RUN = 1500;      // triggers of the storm that outlas
 localparam int STORM_CYCLES = 2000;         // triggers of a sustained storm
 localparam int STORM_AFTER = 6;             // relaxed lines after a storm
 localparam int STORM_WALK_WRITES = 24;      // walk-entry writes during a storm
+localparam int STORM_WRITE_STEP = 70;       // samples from one walk-entry write to the next
 localparam int STORM_DRAIN = 6000;
 localparam int STORM_FILL_MAX = 400;        // lines fired before every tag is held
 localparam int STORM_RUN_MAX = 255;         // a run count of this size is saturated
@@ -219,10 +220,9 @@ task automatic run_sustained_storm(string name, bit walk_write);
   // The shadow bank's word 0 of entry 0 gets a new length in every write, so
   // the read after the storm shows that the last write landed.
   if (walk_write) begin
-    wait_sample(first + 50);
-    words = encode_line_entry(lines[0]);
     for (int k = 0; k < STORM_WALK_WRITES; k++) begin
       line_entry_t changed = lines[0];
+      wait_sample(first + 50 + k * STORM_WRITE_STEP);
       changed.length = line_len_t'(STORM_LENGTH + k + 1);
       words = encode_line_entry(changed);
       written = words[0][31:0];
@@ -232,7 +232,6 @@ task automatic run_sustained_storm(string name, bit walk_write);
       if (u_apb.last_wait_states > APB_LINE_WRITE_WAIT_MAX) begin
         tb_error($sformatf("walk-entry write %0d waited %0d cycles", k, u_apb.last_wait_states));
       end
-      repeat (STORM_CYCLES / STORM_WALK_WRITES - 8) @(posedge clk);
     end
     $display("STORM: %0d walk-entry writes, longest wait %0d cycles, done at sample %0d", writes,
              waits_max, adc_index);
