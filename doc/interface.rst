@@ -155,9 +155,10 @@ compounding group must share one depth step.
 4.3 Firing order and descriptors
 --------------------------------
 
-Every trigger received while the block is enabled is decided, in arrival
-order, as a line, a drop token or a BUSY reject (section 6). The descriptors
-follow firing order by the rules below.
+Every trigger received while the block is enabled becomes, in arrival order,
+a line, a drop token or a BUSY reject (section 6), and appears in exactly one
+descriptor unless its BUSY run is full (section 6.5). The descriptors follow
+firing order by the rules below.
 
 * A line or token that is not part of a compounding group yields one
   descriptor, for a complete line or for a flagged drop.
@@ -792,10 +793,11 @@ run. An undecided trigger has no entry, so it ends the counting. A run of the
 sequencer counts no group places.
 
 The one case in which a trigger is lost, with no descriptor, is a reject that
-finds its run at 65,535 triggers. It sets EVENTS.TRIGGER_LOST and fails an
-assertion in simulation. This takes more than 65,535 rejected triggers in one
-run, for example a trigger in every cycle for over a millisecond while one
-line holds the front or while all tags are held.
+finds its run at 65,535 triggers, or an undecided trigger that finds 65,535
+undecided triggers behind the newest intake entry. It sets EVENTS.TRIGGER_LOST
+and fails an assertion in simulation. This takes more than 65,535 rejected
+triggers in one run, for example a trigger in every cycle for over a
+millisecond while one line holds the front or while all tags are held.
 
 6.6 Compounding groups
 ----------------------
