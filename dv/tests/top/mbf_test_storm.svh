@@ -87,13 +87,17 @@ function automatic int descriptor_of(longint sample);
   return -1;
 endfunction
 
-// Lines taken from the triggers inside a window
+// Lines taken from the triggers inside a window. The first trigger of these
+// tests is always a line, so its descriptor ties the block's timestamps to
+// the testbench's samples.
 function automatic int lines_between(longint first, longint last);
-  int count = 0;
+  int     count = 0;
+  longint offset;
+  if (u_scoreboard.lines.size() == 0) return 0;
+  offset = longint'(u_scoreboard.lines[0].desc.timestamp) - u_scoreboard.triggers[0].sample;
   foreach (u_scoreboard.lines[n]) begin
-    if (!is_busy(u_scoreboard.lines[n].desc) && n < u_scoreboard.trigger_samples.size() &&
-        u_scoreboard.trigger_samples[n] >= first && u_scoreboard.trigger_samples[n] <= last)
-      count++;
+    longint sample = longint'(u_scoreboard.lines[n].desc.timestamp) - offset;
+    if (!is_busy(u_scoreboard.lines[n].desc) && sample >= first && sample <= last) count++;
   end
   return count;
 endfunction
@@ -239,21 +243,22 @@ task automatic run_sustained_storm(string name, bit walk_write);
   end
 
   storm_drain(last);
-  u_scoreboard.replay(log_start);
-  check_trigger_record(name);
-
-  // The first line waits up to two intervals for its data and setup
-  taken = lines_between(first, first + STORM_CYCLES - 1);
-  least = (STORM_CYCLES - 2 * STORM_INTERVAL) / STORM_INTERVAL;
-  $display("STORM: %0d lines from %0d storm triggers", taken, STORM_CYCLES);
-  if (taken < least) begin
-    test_fail($sformatf("%0d lines in a storm of %0d cycles, at least %0d expected", taken,
-                        STORM_CYCLES, least));
-  end
   if (walk_write) begin
     read_reg(line_word_addr(1 - shadow_bank, 0, 0), value);
     if (value != written) test_fail($sformatf("walk entry word 0 reads 0x%08h, written 0x%08h",
                                               value, written));
+  end
+  u_scoreboard.replay(log_start);
+
+  // The first line waits up to two intervals for its data and setup
+  taken = lines_between(first, first + STORM_CYCLES - 1);
+  least = (STORM_CYCLES - 2 * STORM_INTERVAL) / STORM_INTERVAL;
+  $display("STORM: %0d lines from %0d storm triggers, at least %0d expected", taken, STORM_CYCLES,
+           least);
+  check_trigger_record(name);
+  if (taken < least) begin
+    test_fail($sformatf("%0d lines in a storm of %0d cycles, at least %0d expected", taken,
+                        STORM_CYCLES, least));
   end
 endtask
 
