@@ -14,7 +14,7 @@ localparam int STORM_WALK_WRITES = 24;      // walk-entry writes during a storm
 localparam int STORM_WRITE_STEP = 70;       // samples from one walk-entry write to the next
 localparam int STORM_DRAIN = 6000;
 localparam int STORM_FILL_MAX = 400;        // lines fired before every tag is held
-localparam int STORM_RUN_MAX = 255;         // a run count of this size is saturated
+localparam int STORM_RUN_MAX = 65535;       // a run count of this size is full
 localparam int APB_LINE_WRITE_WAIT_MAX = 25;
 
 int storm_status_seen = 0;
