@@ -19,6 +19,8 @@ SYNTH_MACRO_LIBS  = $(foreach macro,$(SYNTH_MACROS),$(SYNTH_PDK)/sg13g2_sram/lib
 SYNTH_LIST       ?= rtl/mbf.f
 SYNTH_SDC        ?= syn/mbf.sdc
 SYNTH_THREADS    ?= 4
+# Macros for the source, such as MBF_NUM_CHANNELS=16 for a unit at reduced size
+SYNTH_DEFINES    ?=
 SYNTH_DIR         = $(BUILD)/synth
 
 # The first Liberty file sets the units, so the cells go ahead of the macros.
@@ -29,7 +31,8 @@ SYNTH_RUN         = $(SYNTH_CMD) tools/synth.tcl                       \
                     sdc     $(SYNTH_SDC)                               \
                     lef     $(SYNTH_TECH_LEF)                          \
                     libs    "$(SYNTH_CELL_LIB) $(SYNTH_MACRO_LIBS)"    \
-                    threads $(SYNTH_THREADS)
+                    threads $(SYNTH_THREADS)                           \
+                    $(if $(SYNTH_DEFINES),defines "$(SYNTH_DEFINES)")
 
 # $(call SYNTH_MODULE,module): synthesizes one module into its own folder and
 # keeps the log there, showing its end only if the run fails. The notes
