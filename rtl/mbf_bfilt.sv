@@ -33,18 +33,20 @@ module mbf_bfilt
   localparam logic [RESIDUAL_W+GAIN_W-1:0] RESIDUAL_HALF = 1 << (RESIDUAL_FRAC - 1);
   localparam int GAIN_FRAC = 16;
   localparam int GAIN_PROD_W = FIR_OUT_W + GAIN_W + 1;
+  localparam int GAIN_SPLIT = GAIN_W / 2;
+  localparam int PARTIAL_W = FIR_OUT_W + GAIN_SPLIT + 1;
   localparam int OUT_SHIFT = 20;
   localparam int GAIN_INDEX_W = $clog2(GAIN_ENTRIES);
   localparam int GAIN_STEP_W = GAIN_W + GAIN_FRAC + 2;
 
-  // Decision at stage 4, records 5 to 13, output registers at 14
+  // Decision at stage 4, records 5 to 22, output registers at 23
   localparam int CTRL_STAGE = 4;
   localparam int REC_FIRST = 5;
-  localparam int FIR_STAGE = 6;
+  localparam int FIR_STAGE = CTRL_STAGE + CIC_LATENCY;
   localparam int GAIN_STAGE = REC_FIRST + 4;
-  localparam int GAIN_MUL_STAGE = 12;
-  localparam int REC_LAST = 13;
-  localparam int LATENCY = 14;
+  localparam int GAIN_MUL_STAGE = FIR_STAGE + FIR_LATENCY;
+  localparam int REC_LAST = GAIN_MUL_STAGE + 3;
+  localparam int LATENCY = REC_LAST + 1;
 
   localparam logic [IQ_W-1:0] IQ_MAX = {1'b0, {(IQ_W - 1) {1'b1}}};
   localparam logic [IQ_W-1:0] IQ_MIN = {1'b1, {(IQ_W - 1) {1'b0}}};
@@ -369,16 +371,31 @@ module mbf_bfilt
   // --------------------------------------------------------------------------
   // Gain multiply, rounding and saturation
   // --------------------------------------------------------------------------
+  // The filter result and the gain are registered, and the gain is
+  // multiplied in two halves whose products are added in the next cycle.
+  logic signed [FIR_OUT_W-1:0] fir_result_r[NUM_BEAMS][COMPS];
+  gain_t gain_mul_r;
+  logic signed [GAIN_SPLIT:0] gain_low;
+  logic signed [GAIN_W-GAIN_SPLIT:0] gain_high;
+  logic signed [PARTIAL_W-1:0] partial_low_r[NUM_BEAMS][COMPS];
+  logic signed [PARTIAL_W-1:0] partial_high_r[NUM_BEAMS][COMPS];
   logic signed [GAIN_PROD_W-1:0] gain_product_r[NUM_BEAMS][COMPS];
   logic signed [GAIN_PROD_W-OUT_SHIFT:0] scaled[NUM_BEAMS][COMPS];
   logic [NUM_BEAMS-1:0][COMPS-1:0][IQ_W-1:0] saturated;
   logic [NUM_BEAMS-1:0][COMPS-1:0] clipped;
 
+  assign gain_low  = {1'b0, gain_mul_r[GAIN_SPLIT-1:0]};
+  assign gain_high = {1'b0, gain_mul_r[GAIN_W-1:GAIN_SPLIT]};
+
   always_ff @(posedge i_clk) begin
+    gain_mul_r <= gain_eff_r[GAIN_MUL_STAGE];
     for (int b = 0; b < NUM_BEAMS; b++) begin
       for (int c = 0; c < COMPS; c++) begin
-        gain_product_r[b][c] <= GAIN_PROD_W'($signed(fir_result[b][c])) *
-            $signed({1'b0, gain_eff_r[GAIN_MUL_STAGE]});
+        fir_result_r[b][c] <= fir_result[b][c];
+        partial_low_r[b][c] <= PARTIAL_W'(fir_result_r[b][c]) * gain_low;
+        partial_high_r[b][c] <= PARTIAL_W'(fir_result_r[b][c]) * gain_high;
+        gain_product_r[b][c] <= (GAIN_PROD_W'(partial_high_r[b][c]) <<< GAIN_SPLIT) +
+            GAIN_PROD_W'(partial_low_r[b][c]);
       end
     end
   end
@@ -450,6 +467,11 @@ module mbf_bfilt
   end
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (LATENCY == BFILT_LATENCY)
+    else $error("mbf_bfilt: BFILT_LATENCY is %0d, the stages take %0d", BFILT_LATENCY, LATENCY);
+  end
+
   // Line length in the context matches the samples that arrive
   a_length_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -472,10 +494,19 @@ module mbf_bfilt
       o_valid && o_marker.token |-> o_marker.start && o_marker.last);
 
   // Pipeline depth matches the stated latency
+  logic [LATENCY-CTRL_STAGE-1:0] past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      past_valid_r <= '0;
+    end else begin
+      past_valid_r <= {past_valid_r[LATENCY-CTRL_STAGE-2:0], control_valid};
+    end
+  end
+
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(
-      control_valid, LATENCY - CTRL_STAGE
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> past_valid_r[LATENCY-CTRL_STAGE-1]);
 
   // Cover points
   c_bfilt_saturation :

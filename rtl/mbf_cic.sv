@@ -20,7 +20,7 @@ module mbf_cic
     input  logic                      i_first,
     input  logic        [DECIM_W-1:0] i_decim,
     input  logic signed [   IN_W-1:0] i_data,
-    // Normalized output, two cycles after a strobe
+    // Normalized output, CIC_LATENCY cycles after a strobe
     output logic signed [  OUT_W-1:0] o_value
 );
 
@@ -49,33 +49,69 @@ module mbf_cic
   endfunction
 
   // --------------------------------------------------------------------------
-  // Integrators
+  // Flags of a sample
   // --------------------------------------------------------------------------
-  // All four sums are formed from the old state in one cycle so that the
-  // integrators stay sample-exact across input holds. They wrap modulo
-  // 2^STATE_W, one bit above the CIC growth so that the rounding offset added
-  // in the comb cannot wrap.
-  logic [STATE_W-1:0] integ_r  [ORDER];
-  logic [STATE_W-1:0] integ_old[ORDER];
-  logic [STATE_W-1:0] integ_nxt[ORDER];
-  logic [STATE_W-1:0] data_ext;
+  // Integrator k takes a sample k cycles after integrator 0, and comb stage k
+  // ORDER + k cycles after it, so that a cycle holds one adder. The flags of
+  // the sample travel along, which keeps every sum sample-exact across input
+  // holds.
+  localparam int LAST = 2 * ORDER - 1;
 
-  assign data_ext = STATE_W'(i_data);
+  logic [ORDER-1:1] sample_r;
+  logic [ORDER-1:1] start_r;
+  logic [LAST:1] strobe_r;
+  logic [LAST:1] first_r;
+  logic [DECIM_W-1:0] decim_r[1:LAST];
 
-  always_comb begin
-    for (int k = 0; k < ORDER; k++) begin
-      integ_old[k] = i_start ? '0 : integ_r[k];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sample_r <= '0;
+      start_r  <= '0;
+      strobe_r <= '0;
+      first_r  <= '0;
+    end else begin
+      sample_r <= {sample_r[ORDER-2:1], i_sample};
+      start_r  <= {start_r[ORDER-2:1], i_start};
+      strobe_r <= {strobe_r[LAST-1:1], i_sample && i_strobe};
+      first_r  <= {first_r[LAST-1:1], i_first};
     end
-    integ_nxt[0] = integ_old[0] + data_ext;
-    integ_nxt[1] = integ_old[1] + integ_old[0] + data_ext;
-    integ_nxt[2] = integ_old[2] + integ_old[1] + integ_old[0] + data_ext;
-    integ_nxt[3] = integ_old[3] + integ_old[2] + integ_old[1] + integ_old[0] + data_ext;
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_sample) begin
-      for (int k = 0; k < ORDER; k++) begin
-        integ_r[k] <= integ_nxt[k];
+    decim_r[1] <= i_decim;
+    for (int k = 2; k <= LAST; k++) begin
+      decim_r[k] <= decim_r[k-1];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Integrators
+  // --------------------------------------------------------------------------
+  // The sums wrap modulo 2^STATE_W, one bit above the CIC growth so that the
+  // rounding offset added in the comb cannot wrap.
+  logic [ORDER-1:0] integ_sample;
+  logic [ORDER-1:0] integ_start;
+  logic [STATE_W-1:0] integ_r[ORDER];
+  logic [STATE_W-1:0] integ_in[ORDER];
+  logic [STATE_W-1:0] integ_old[ORDER];
+
+  assign integ_sample = {sample_r, i_sample};
+  assign integ_start  = {start_r, i_start};
+  assign integ_in[0]  = STATE_W'(i_data);
+
+  always_comb begin
+    for (int k = 1; k < ORDER; k++) begin
+      integ_in[k] = integ_r[k-1];
+    end
+    for (int k = 0; k < ORDER; k++) begin
+      integ_old[k] = integ_start[k] ? '0 : integ_r[k];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < ORDER; k++) begin
+      if (integ_sample[k]) begin
+        integ_r[k] <= integ_old[k] + integ_in[k];
       end
     end
   end
@@ -83,67 +119,57 @@ module mbf_cic
   // --------------------------------------------------------------------------
   // Comb section at the decimated rate
   // --------------------------------------------------------------------------
-  logic                      comb_strobe_r;
-  logic                      comb_first_r;
-  logic        [DECIM_W-1:0] comb_decim_r;
-  logic        [STATE_W-1:0] comb_delay_r  [ORDER];
-  logic        [STATE_W-1:0] comb_old      [ORDER];
-  logic        [STATE_W-1:0] comb_stage    [ORDER];
-  logic        [STATE_W-1:0] comb_rounded;
-  logic signed [STATE_W-1:0] comb_out_r;
-  logic        [DECIM_W-1:0] norm_decim_r;
+  // The last stage also adds the rounding offset 2^(shift-1) of the
+  // normalization.
+  logic [STATE_W-1:0] comb_delay_r [ORDER];
+  logic [STATE_W-1:0] comb_diff_r  [ORDER];
+  logic [STATE_W-1:0] comb_in      [ORDER];
+  logic [STATE_W-1:0] comb_old     [ORDER];
+  logic [STATE_W-1:0] comb_offset;
+  logic [DECIM_W-1:0] norm_decim_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      comb_strobe_r <= 1'b0;
-      comb_first_r  <= 1'b0;
-    end else begin
-      comb_strobe_r <= i_sample && i_strobe;
-      comb_first_r  <= i_first;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    comb_decim_r <= i_decim;
-  end
+  assign comb_in[0]  = integ_r[ORDER-1];
+  assign comb_offset = STATE_W'(1) << (norm_shift(decim_r[LAST]) - 5'd1);
 
   always_comb begin
-    for (int k = 0; k < ORDER; k++) begin
-      comb_old[k] = comb_first_r ? '0 : comb_delay_r[k];
+    for (int k = 1; k < ORDER; k++) begin
+      comb_in[k] = comb_diff_r[k-1];
     end
-    comb_stage[0] = integ_r[ORDER-1] - comb_old[0];
-    comb_stage[1] = integ_r[ORDER-1] - comb_old[0] - comb_old[1];
-    comb_stage[2] = integ_r[ORDER-1] - comb_old[0] - comb_old[1] - comb_old[2];
-    comb_stage[3] = integ_r[ORDER-1] - comb_old[0] - comb_old[1] - comb_old[2] - comb_old[3];
-    comb_rounded  = integ_r[ORDER-1] - comb_old[0] - comb_old[1] - comb_old[2] - comb_old[3]
-        + (STATE_W'(1) << (norm_shift(comb_decim_r) - 5'd1));
+    for (int k = 0; k < ORDER; k++) begin
+      comb_old[k] = first_r[ORDER+k] ? '0 : comb_delay_r[k];
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (comb_strobe_r) begin
-      comb_delay_r[0] <= integ_r[ORDER-1];
-      comb_delay_r[1] <= comb_stage[0];
-      comb_delay_r[2] <= comb_stage[1];
-      comb_delay_r[3] <= comb_stage[2];
-      comb_out_r      <= comb_rounded;
-      norm_decim_r    <= comb_decim_r;
+    for (int k = 0; k < ORDER; k++) begin
+      if (strobe_r[ORDER+k]) begin
+        comb_delay_r[k] <= comb_in[k];
+        comb_diff_r[k]  <= comb_in[k] - comb_old[k] + ((k == ORDER - 1) ? comb_offset : '0);
+      end
+    end
+    if (strobe_r[LAST]) begin
+      norm_decim_r <= decim_r[LAST];
     end
   end
 
   // --------------------------------------------------------------------------
   // Normalization, round half up
   // --------------------------------------------------------------------------
-  // The comb output already carries the rounding offset 2^(shift-1).
   logic signed [STATE_W-1:0] normalized;
 
-  assign normalized = comb_out_r >>> norm_shift(norm_decim_r);
+  assign normalized = $signed(comb_diff_r[ORDER-1]) >>> norm_shift(norm_decim_r);
   assign o_value    = OUT_W'(normalized);
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (CIC_LATENCY == 2 * ORDER)
+    else $error("mbf_cic: CIC_LATENCY is %0d, the stages take %0d", CIC_LATENCY, 2 * ORDER);
+  end
+
   // The normalized value fits OUT_W for every decimation
   a_norm_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      comb_strobe_r
+      strobe_r[LAST]
   ) |-> (normalized == STATE_W'(o_value)));
 `endif
 

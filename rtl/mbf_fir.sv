@@ -14,7 +14,10 @@ module mbf_fir
     localparam int SUM1_W   = PROD_W + 2,
     localparam int SUM2_W   = PROD_W + 4,
     localparam int ACC_W    = PROD_W + 5,
-    localparam int COEF_FRAC = FIR_COEF_W - 2
+    localparam int COEF_FRAC = FIR_COEF_W - 2,
+    localparam int COEF_SPLIT = FIR_COEF_W / 2,
+    localparam int LOW_PROD_W = DATA_W + COEF_SPLIT + 1,
+    localparam int HIGH_PROD_W = DATA_W + FIR_COEF_W - COEF_SPLIT
 ) (
     input  logic                                                    i_clk,
     input  logic                                                    i_rst_n,
@@ -26,7 +29,7 @@ module mbf_fir
     input  logic signed [NUM_BEAMS-1:0][   COMPS-1:0][  DATA_W-1:0] i_value,
     // Coefficients of both filter banks
     input  fir_coef_t   [          1:0][FIR_TAPS-1:0]               i_coef,
-    // Filter output, six cycles after i_sample
+    // Filter output, FIR_LATENCY cycles after i_sample
     output logic signed [NUM_BEAMS-1:0][   COMPS-1:0][RESULT_W-1:0] o_result
 );
 
@@ -135,17 +138,45 @@ module mbf_fir
   end
 
   // --------------------------------------------------------------------------
-  // Multipliers, 128 in all
+  // Operand registers
   // --------------------------------------------------------------------------
-  prod_t product_r[LANES][COMPS][FIR_TAPS];
-  logic  borrow_r;
+  // The multipliers start from registers of their own, so that neither the
+  // coefficient banks, which come from the register file, nor the slot
+  // multiplexers lead into them.
+  data_t     operand_r        [   LANES] [COMPS][FIR_TAPS];
+  fir_coef_t coef_r           [FIR_TAPS];
+  logic      operand_borrow_r;
 
   always_ff @(posedge i_clk) begin
-    borrow_r <= first_borrow;
+    operand_borrow_r <= first_borrow;
+    coef_r           <= coef;
+    operand_r        <= operand;
+  end
+
+  // --------------------------------------------------------------------------
+  // Multipliers, 128 in all
+  // --------------------------------------------------------------------------
+  // Every multiplier forms two partial products, one for each half of the
+  // coefficient, and the adder tree adds them in. This keeps a short final
+  // adder behind each multiplier.
+  typedef logic signed [LOW_PROD_W-1:0] low_prod_t;
+  typedef logic signed [HIGH_PROD_W-1:0] high_prod_t;
+
+  low_prod_t  product_low_r [LANES][COMPS][FIR_TAPS];
+  high_prod_t product_high_r[LANES][COMPS][FIR_TAPS];
+  logic       borrow_r;
+
+  always_ff @(posedge i_clk) begin
+    borrow_r <= operand_borrow_r;
     for (int l = 0; l < LANES; l++) begin
       for (int c = 0; c < COMPS; c++) begin
         for (int t = 0; t < FIR_TAPS; t++) begin
-          product_r[l][c][t] <= PROD_W'(operand[l][c][t]) * PROD_W'(coef[t]);
+          product_low_r[l][c][t] <= LOW_PROD_W'(operand_r[l][c][t]) * $signed(
+              {1'b0, coef_r[t][COEF_SPLIT-1:0]}
+          );
+          product_high_r[l][c][t] <= HIGH_PROD_W'(operand_r[l][c][t]) * HIGH_PROD_W'($signed(
+              coef_r[t][FIR_COEF_W-1:COEF_SPLIT]
+          ));
         end
       end
     end
@@ -154,19 +185,37 @@ module mbf_fir
   // --------------------------------------------------------------------------
   // Adder tree
   // --------------------------------------------------------------------------
-  logic signed [SUM1_W-1:0] sum1_r[LANES][COMPS][GROUPS];
-  logic signed [SUM2_W-1:0] sum2_r[LANES][COMPS][2];
-  logic signed [RESULT_W-1:0] tree_r[LANES][COMPS];
+  logic signed [  SUM1_W-1:0] sum1_r    [LANES][COMPS] [GROUPS];
+  logic signed [  SUM2_W-1:0] sum2_r    [LANES][COMPS] [     2];
+  logic signed [RESULT_W-1:0] tree_r    [LANES][COMPS];
   logic signed [RESULT_W-1:0] tree_low_r[LANES][COMPS];
+
+  logic signed [  SUM1_W-1:0] group_sum [LANES][COMPS] [GROUPS];
+  logic signed [  SUM1_W-1:0] last_term [LANES][COMPS];
+
+  // A borrowed cycle leaves the tap-31 product out of the tree
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int c = 0; c < COMPS; c++) begin
+        for (int g = 0; g < GROUPS; g++) begin
+          group_sum[l][c][g] = '0;
+          for (int k = 0; k < 4; k++) begin
+            if (!(borrow_r && (4 * g + k == FIR_TAPS - 1))) begin
+              group_sum[l][c][g] += (SUM1_W'(product_high_r[l][c][4*g+k]) <<< COEF_SPLIT)
+                  + SUM1_W'(product_low_r[l][c][4*g+k]);
+            end
+          end
+        end
+        last_term[l][c] = (SUM1_W'(product_high_r[l][c][FIR_TAPS-1]) <<< COEF_SPLIT)
+            + SUM1_W'(product_low_r[l][c][FIR_TAPS-1]);
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
       for (int c = 0; c < COMPS; c++) begin
-        for (int g = 0; g < GROUPS; g++) begin
-          sum1_r[l][c][g] <= SUM1_W'(product_r[l][c][4*g]) + SUM1_W'(product_r[l][c][4*g+1])
-              + SUM1_W'(product_r[l][c][4*g+2])
-              + ((borrow_r && (g == GROUPS - 1)) ? '0 : SUM1_W'(product_r[l][c][4*g+3]));
-        end
+        sum1_r[l][c] <= group_sum[l][c];
         for (int h = 0; h < 2; h++) begin
           sum2_r[l][c][h] <= SUM2_W'(sum1_r[l][c][4*h]) + SUM2_W'(sum1_r[l][c][4*h+1])
               + SUM2_W'(sum1_r[l][c][4*h+2]) + SUM2_W'(sum1_r[l][c][4*h+3]);
@@ -188,7 +237,7 @@ module mbf_fir
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
       for (int c = 0; c < COMPS; c++) begin
-        first_prod1_r[l][c] <= product_r[l][c][FIR_TAPS-1];
+        first_prod1_r[l][c] <= PROD_W'(last_term[l][c]);
         first_prod2_r[l][c] <= first_prod1_r[l][c];
         first_result_r[l][c] <= RESULT_W'((ACC_W'(first_prod2_r[l][c])
             + ACC_W'(1 << (COEF_FRAC - 1))) >>> COEF_FRAC);
@@ -199,7 +248,7 @@ module mbf_fir
   // --------------------------------------------------------------------------
   // Result assembly
   // --------------------------------------------------------------------------
-  localparam int ALIGN = 4;
+  localparam int ALIGN = FIR_LATENCY - 2;
 
   logic [ALIGN-1:0] align_first_r;
   logic [ALIGN-1:0] align_two_r;

@@ -393,10 +393,14 @@ package mbf_pkg;
   localparam int CORDIC_STAGE_STEPS = 2;
   localparam int CORDIC_LATENCY = (CORDIC_STEPS + CORDIC_STAGE_STEPS) / CORDIC_STAGE_STEPS;
 
+  // Beam filter: CIC output after its strobe, FIR result after its sample
+  localparam int CIC_LATENCY = 8;
+  localparam int FIR_LATENCY = 7;
+
   // Fixed latencies of the back end, used to match the tap path
   localparam int ROT_LATENCY = 1 + CORDIC_LATENCY;
   localparam int SUM_LATENCY = 3;
-  localparam int BFILT_LATENCY = 14;
+  localparam int BFILT_LATENCY = 8 + CIC_LATENCY + FIR_LATENCY;
   localparam int COMP_LATENCY = 4;
 
   typedef logic signed [PRODUCT_W-1:0] product_t;

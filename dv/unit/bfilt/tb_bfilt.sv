@@ -5,7 +5,7 @@
 module tb_bfilt;
   import mbf_pkg::*;
 
-  localparam int LATENCY = 14;
+  localparam int LATENCY = BFILT_LATENCY;
   localparam int WATCHDOG = 400000;
 
   // --------------------------------------------------------------------------
