@@ -390,7 +390,7 @@ package mbf_pkg;
   // Rotation: the weighted sample, then CORDIC_STEPS micro-rotations and the
   // rounding with a register after every CORDIC_STAGE_STEPS of them
   localparam int CORDIC_STEPS = 14;
-  localparam int CORDIC_STAGE_STEPS = 2;
+  localparam int CORDIC_STAGE_STEPS = 1;
   localparam int CORDIC_LATENCY = (CORDIC_STEPS + CORDIC_STAGE_STEPS) / CORDIC_STAGE_STEPS;
 
   // Beam filter: CIC output after its strobe, FIR result after its sample

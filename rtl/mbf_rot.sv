@@ -43,8 +43,6 @@ module mbf_rot
   logic                                     shadow_bank_r;
   logic                                     shadow_tap_r;
   logic      [NUM_BEAMS-1:0][PROFILE_W-1:0] shadow_profile_r;
-  logic                                     line_bank_r;
-  logic      [NUM_BEAMS-1:0][PROFILE_W-1:0] line_profile_r;
 
   logic                                     start_now;
   logic                                     line_switch;
@@ -61,8 +59,6 @@ module mbf_rot
       shadow_bank_r    <= 1'b0;
       shadow_tap_r     <= 1'b0;
       shadow_profile_r <= '0;
-      line_bank_r      <= 1'b0;
-      line_profile_r   <= '0;
     end else begin
       if (i_setup_entry_valid) begin
         shadow_pending_r <= 1'b1;
@@ -75,10 +71,37 @@ module mbf_rot
       end else if (line_switch) begin
         shadow_pending_r <= 1'b0;
       end
+    end
+  end
 
+  // --------------------------------------------------------------------------
+  // NCO profiles
+  // --------------------------------------------------------------------------
+  // Every beam keeps registered copies of its shadow and line profiles, so
+  // that the filter bank does not lead into the NCO arithmetic. A bank in use
+  // cannot be written, so the copies equal the bank for as long as they are
+  // used.
+  logic                                           shadow_bank_nxt;
+  logic         [NUM_BEAMS-1:0][   PROFILE_W-1:0] shadow_profile_nxt;
+  nco_segment_t [NUM_BEAMS-1:0][NCO_SEGMENTS-1:0] shadow_segments_r;
+  nco_segment_t [NUM_BEAMS-1:0][NCO_SEGMENTS-1:0] line_segments_r;
+
+  always_comb begin
+    shadow_bank_nxt    = shadow_bank_r;
+    shadow_profile_nxt = shadow_profile_r;
+    if (i_setup_entry_valid) begin
+      shadow_bank_nxt = i_setup_banks[TABLE_FILT];
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        shadow_profile_nxt[b] = i_setup_entry.beam[b].nco_profile;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      shadow_segments_r[b] <= i_filter_bank[shadow_bank_nxt].nco[shadow_profile_nxt[b]];
       if (line_switch) begin
-        line_bank_r    <= shadow_bank_r;
-        line_profile_r <= shadow_profile_r;
+        line_segments_r[b] <= shadow_segments_r[b];
       end
     end
   end
@@ -96,12 +119,12 @@ module mbf_rot
         .i_rst_n          (i_rst_n),
         .i_setup          (i_setup_entry_valid),
         .i_setup_start    (i_setup_entry.start_sample),
-        .i_shadow_segments(i_filter_bank[shadow_bank_r].nco[shadow_profile_r[b]]),
+        .i_shadow_segments(shadow_segments_r[b]),
         .o_setup_ready    (nco_ready[b]),
         .i_start          (start_now),
         .i_step           (sample_step),
         .i_depth          (i_front_depth),
-        .i_line_segments  (i_filter_bank[line_bank_r].nco[line_profile_r[b]]),
+        .i_line_segments  (line_segments_r[b]),
         .o_omega          (omega_f1[b]),
         .o_theta          (theta_f1[b])
     );

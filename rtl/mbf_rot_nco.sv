@@ -68,9 +68,8 @@ module mbf_rot_nco
   logic         [ NCO_SEGMENTS-1:0] shadow_used;
   logic         [    SEGMENT_W-1:0] shadow_segment;
   logic signed  [     OFFSET_W-1:0] shadow_offset;
-  logic signed  [PRODUCT_ACC_W-1:0] product_step;
-  logic                             product_carry;
-  logic                             sign_step_r;
+  logic signed  [PRODUCT_ACC_W-1:0] step_r;
+  logic                             step_carry_r;
 
   always_comb begin
     shadow_used    = used_mask(i_shadow_segments);
@@ -86,15 +85,15 @@ module mbf_rot_nco
 
   // Shift-and-add over the offset bits; the top bit carries negative weight.
   // Its subtraction adds the complement and a carry, so that no negation
-  // precedes the adder.
-  always_comb begin
-    product_step  = '0;
-    product_carry = 1'b0;
-    if (multiplier_r[0]) begin
-      product_step  = sign_step_r ? ~multiplicand_r : multiplicand_r;
-      product_carry = sign_step_r;
+  // precedes the adder. The term of each step is registered in the step
+  // before, so that only the adder lies between two registers.
+  function automatic logic signed [PRODUCT_ACC_W-1:0] step_term(
+      logic multiplier_bit, logic sign, logic signed [PRODUCT_ACC_W-1:0] multiplicand);
+    if (!multiplier_bit) begin
+      return '0;
     end
-  end
+    return sign ? ~multiplicand : multiplicand;
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -108,7 +107,8 @@ module mbf_rot_nco
       multiplier_r    <= '0;
       product_r       <= '0;
       bit_count_r     <= '0;
-      sign_step_r     <= 1'b0;
+      step_r          <= '0;
+      step_carry_r    <= 1'b0;
       shadow_freq_r   <= '0;
     end else begin
       // A new setup restarts, since a tap line may start before the last one finished
@@ -130,23 +130,31 @@ module mbf_rot_nco
           end
 
           SETUP_FETCH: begin
-            setup_freq_r   <= i_shadow_segments[setup_segment_r].freq;
+            setup_freq_r <= i_shadow_segments[setup_segment_r].freq;
             multiplicand_r <= PRODUCT_ACC_W'(i_shadow_segments[setup_segment_r].slope);
-            multiplier_r   <= shadow_offset;
-            product_r      <= '0;
-            bit_count_r    <= '0;
-            sign_step_r    <= SIGN_BIT == '0;
-            setup_state_r  <= SETUP_MULTIPLY;
+            multiplier_r <= shadow_offset;
+            product_r <= '0;
+            bit_count_r <= '0;
+            step_r <= step_term(
+                shadow_offset[0],
+                SIGN_BIT == '0,
+                PRODUCT_ACC_W'(i_shadow_segments[setup_segment_r].slope)
+            );
+            step_carry_r <= shadow_offset[0] && (SIGN_BIT == '0);
+            setup_state_r <= SETUP_MULTIPLY;
           end
 
           // The last count adds the sum into the frequency a cycle later
           default: begin
             bit_count_r <= bit_count_r + 1'b1;
-            sign_step_r <= bit_count_r == SIGN_BIT - 1'b1;
             if (bit_count_r <= SIGN_BIT) begin
-              product_r      <= product_r + product_step + PRODUCT_ACC_W'(product_carry);
+              step_r <= step_term(
+                  multiplier_r[1], bit_count_r == SIGN_BIT - 1'b1, multiplicand_r <<< 1
+              );
+              step_carry_r <= multiplier_r[1] && (bit_count_r == SIGN_BIT - 1'b1);
+              product_r <= product_r + step_r + PRODUCT_ACC_W'(step_carry_r);
               multiplicand_r <= multiplicand_r <<< 1;
-              multiplier_r   <= multiplier_r >> 1;
+              multiplier_r <= multiplier_r >> 1;
             end else begin
               shadow_freq_r <= {setup_freq_r, SLOPE_FRAC'(0)} + ACC_W'(product_r);
               setup_ready_r <= 1'b1;
