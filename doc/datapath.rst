@@ -284,8 +284,8 @@ to 57), and otherwise through a 256-entry two-port RAM of three 256x32
 macros, written only on valid beats.
 
 In ``mbf_top`` the latency is the sum of the rotation, summation, beam filter
-and compounding latencies (9 + 3 + 14 + 4), which is 30 cycles with
-compounding and 26 without. Both fit in flops.
+and compounding latencies (16 + 3 + 23 + 4), which is 46 cycles with
+compounding and 42 without. Both fit in flops.
 
 4. Focusing delay engine
 ========================
@@ -957,18 +957,18 @@ The steps below are exact integer operations in the order given.
      - (x0, y0) = (w, 0), (0, w), (-w, 0) or (0, -w) for q = 0, 1, 2, 3
      - 25 bits signed
    * - C2
-     - CORDIC steps 0 and 1 (section 6.2.3)
-     - x2, y2, 25 bits signed
-   * - C3 to C8
-     - CORDIC steps 2 to 13, two per stage
+     - CORDIC step 0 (section 6.2.3)
+     - x1, y1, 25 bits signed
+   * - C3 to C15
+     - CORDIC steps 1 to 13, one per stage
      - x14, y14, 25 bits signed
-   * - C9
+   * - C16
      - I = (x14 + 16) >>> 5, Q = (y14 + 16) >>> 5
      - 20 bits signed (``product_t``), round half up
 
 Every lane forms phi in its own C1 register, so the NCO phase, which is
 shared by the 64 lanes of a beam, does not lead into the CORDIC. A register
-follows every ``CORDIC_STAGE_STEPS`` (2) micro-rotations and the rounding.
+follows every ``CORDIC_STAGE_STEPS`` (1) micro-rotation and the rounding.
 
 6.2.3 CORDIC step
 ~~~~~~~~~~~~~~~~~
@@ -985,7 +985,7 @@ A_i = round(atan(2^-i) / (2 pi) * 2^29) is taken from the table below. z0 is
 hardware keeps z in min(28, 29 - i) bits before step i. No value exceeds
 those widths, so a model may hold z at any larger width. Step 0 costs no
 adder because one of x0 and y0 is zero, so it only sets the sign of w in the
-other component. It shares stage C2 with the quadrant and step 1.
+other component. It shares stage C2 with the quadrant.
 
 .. list-table:: CORDIC angles A_i (2^-29 of a turn)
    :header-rows: 1
@@ -1075,9 +1075,9 @@ The table below gives the timing.
    * - Item
      - Value
    * - Latency from F1 (``i_valid``) to ``o_valid``
-     - 9 cycles, fixed (``ROT_LATENCY``)
+     - 16 cycles, fixed (``ROT_LATENCY``)
    * - Marker
-     - ``i_marker`` delayed by 9 cycles with ``i_valid``
+     - ``i_marker`` delayed by 16 cycles with ``i_valid``
    * - Throughput
      - one beat per cycle, no back-pressure
    * - NCO setup
@@ -1256,9 +1256,9 @@ The timing at the ports is listed below.
 ==============================  ==========================================
 Item                            Value
 ==============================  ==========================================
-Latency                         14 cycles from the input beat that
+Latency                         23 cycles from the input beat that
                                 completes an output to ``o_valid``
-Token                           14 cycles, zero data
+Token                           23 cycles, zero data
 Output beats per line           ``ceil(N / R)``
 ``o_marker.start``              on output ``j = 0``
 ``o_marker.last``               on output ``j = M - 1``

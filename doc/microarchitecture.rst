@@ -159,7 +159,7 @@ checks to the walk, queue and context registers is one cycle long.
 
 The latencies below are fixed. The tap path is delayed by the sum of the
 back-end latencies, so a tap line cannot overtake the beam line ahead of it.
-The tap delay is 30 cycles with compounding and 26 without.
+The tap delay is 46 cycles with compounding and 42 without.
 
 .. list-table::
    :header-rows: 1
@@ -168,13 +168,13 @@ The tap delay is 30 cycles with compounding and 26 without.
      - Latency, cycles
      - Package constant
    * - Rotation, F1 to products
-     - 9
+     - 16
      - ``ROT_LATENCY``
    * - Summation
      - 3
      - ``SUM_LATENCY``
    * - Beam filter
-     - 14
+     - 23
      - ``BFILT_LATENCY``
    * - Compounding accumulator
      - 4

@@ -9,6 +9,9 @@ module tb_tap_delay;
   localparam int BEATS = 3000;
   localparam int SHORT = 5;
   localparam int LONG = 100;
+  // Back-end latencies that the top level gives the tap path
+  localparam int BACK = ROT_LATENCY + SUM_LATENCY + BFILT_LATENCY + COMP_LATENCY;
+  localparam int BACK_PLAIN = ROT_LATENCY + SUM_LATENCY + BFILT_LATENCY;
   localparam int HISTORY = 256;
 
   typedef struct packed {
@@ -25,6 +28,8 @@ module tb_tap_delay;
   beat_t in_beat;
   beat_t short_beat;
   beat_t long_beat;
+  beat_t back_beat;
+  beat_t back_plain_beat;
   beat_t history[HISTORY];
 
   initial clk = 1'b0;
@@ -63,6 +68,32 @@ module tb_tap_delay;
       .o_samples(long_beat.samples)
   );
 
+  mbf_tap_delay #(
+      .LATENCY(BACK)
+  ) u_back (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_valid  (in_beat.valid),
+      .i_marker (in_beat.marker),
+      .i_samples(in_beat.samples),
+      .o_valid  (back_beat.valid),
+      .o_marker (back_beat.marker),
+      .o_samples(back_beat.samples)
+  );
+
+  mbf_tap_delay #(
+      .LATENCY(BACK_PLAIN)
+  ) u_back_plain (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_valid  (in_beat.valid),
+      .i_marker (in_beat.marker),
+      .i_samples(in_beat.samples),
+      .o_valid  (back_plain_beat.valid),
+      .o_marker (back_plain_beat.marker),
+      .o_samples(back_plain_beat.samples)
+  );
+
   // Compare against the input seen LATENCY edges earlier
   task automatic compare(input string name, input beat_t actual, input int latency, input int now);
     beat_t expected;
@@ -89,6 +120,8 @@ module tb_tap_delay;
     if (rst_n) begin
       compare("short", short_beat, SHORT, step);
       compare("long", long_beat, LONG, step);
+      compare("back", back_beat, BACK, step);
+      compare("back_plain", back_plain_beat, BACK_PLAIN, step);
       history[step%HISTORY] = in_beat;
       step++;
     end
