@@ -27,6 +27,8 @@ module mbf_rot_nco
   localparam int SEGMENT_W = $clog2(NCO_SEGMENTS);
   localparam int OFFSET_W = DEPTH_INDEX_W + 1;
   localparam int PRODUCT_ACC_W = NCO_SLOPE_W + OFFSET_W;
+  localparam int LOW_W = PRODUCT_ACC_W / 2 + 1;
+  localparam int HIGH_W = PRODUCT_ACC_W - LOW_W;
   localparam int COUNT_W = $clog2(OFFSET_W + 1);
   localparam logic [COUNT_W-1:0] SIGN_BIT = COUNT_W'(OFFSET_W - 1);
 
@@ -57,10 +59,13 @@ module mbf_rot_nco
   depth_index_t                     setup_start_r;
   logic         [    SEGMENT_W-1:0] setup_segment_r;
   logic         [ NCO_SEGMENTS-1:0] setup_used_r;
-  logic         [   NCO_FREQ_W-1:0] setup_freq_r;
   logic signed  [PRODUCT_ACC_W-1:0] multiplicand_r;
   logic         [     OFFSET_W-1:0] multiplier_r;
-  logic signed  [PRODUCT_ACC_W-1:0] product_r;
+  logic         [        LOW_W-1:0] product_low_r;
+  logic         [       HIGH_W-1:0] product_high_r;
+  logic                             low_carry_r;
+  logic         [          LOW_W:0] low_sum;
+  logic         [PRODUCT_ACC_W-1:0] product_start;
   logic         [      COUNT_W-1:0] bit_count_r;
   logic         [        ACC_W-1:0] shadow_freq_r;
   logic                             setup_ready_r;
@@ -70,6 +75,9 @@ module mbf_rot_nco
   logic signed  [     OFFSET_W-1:0] shadow_offset;
   logic signed  [PRODUCT_ACC_W-1:0] step_r;
   logic                             step_carry_r;
+
+  assign product_start = PRODUCT_ACC_W'({i_shadow_segments[setup_segment_r].freq, SLOPE_FRAC'(0)});
+  assign low_sum = {1'b0, product_low_r} + {1'b0, step_r[LOW_W-1:0]} + (LOW_W + 1)'(step_carry_r);
 
   always_comb begin
     shadow_used    = used_mask(i_shadow_segments);
@@ -83,10 +91,13 @@ module mbf_rot_nco
         $signed({1'b0, i_shadow_segments[setup_segment_r].start_sample});
   end
 
-  // Shift-and-add over the offset bits; the top bit carries negative weight.
-  // Its subtraction adds the complement and a carry, so that no negation
-  // precedes the adder. The term of each step is registered in the step
-  // before, so that only the adder lies between two registers.
+  // Shift-and-add over the offset bits, starting from the frequency of the
+  // segment; the top bit carries negative weight. Its subtraction adds the
+  // complement and a carry, so that no negation precedes the adder. The term
+  // of each step is registered in the step before, and the sum is kept in two
+  // halves whose carry reaches the upper half one step later, so that only a
+  // short adder lies between two registers. The last count adds the final
+  // carry.
   function automatic logic signed [PRODUCT_ACC_W-1:0] step_term(
       logic multiplier_bit, logic sign, logic signed [PRODUCT_ACC_W-1:0] multiplicand);
     if (!multiplier_bit) begin
@@ -102,10 +113,11 @@ module mbf_rot_nco
       setup_start_r   <= '0;
       setup_segment_r <= '0;
       setup_used_r    <= '0;
-      setup_freq_r    <= '0;
       multiplicand_r  <= '0;
       multiplier_r    <= '0;
-      product_r       <= '0;
+      product_low_r   <= '0;
+      product_high_r  <= '0;
+      low_carry_r     <= 1'b0;
       bit_count_r     <= '0;
       step_r          <= '0;
       step_carry_r    <= 1'b0;
@@ -130,10 +142,11 @@ module mbf_rot_nco
           end
 
           SETUP_FETCH: begin
-            setup_freq_r <= i_shadow_segments[setup_segment_r].freq;
             multiplicand_r <= PRODUCT_ACC_W'(i_shadow_segments[setup_segment_r].slope);
             multiplier_r <= shadow_offset;
-            product_r <= '0;
+            product_low_r <= product_start[LOW_W-1:0];
+            product_high_r <= product_start[PRODUCT_ACC_W-1:LOW_W];
+            low_carry_r <= 1'b0;
             bit_count_r <= '0;
             step_r <= step_term(
                 shadow_offset[0],
@@ -144,7 +157,6 @@ module mbf_rot_nco
             setup_state_r <= SETUP_MULTIPLY;
           end
 
-          // The last count adds the sum into the frequency a cycle later
           default: begin
             bit_count_r <= bit_count_r + 1'b1;
             if (bit_count_r <= SIGN_BIT) begin
@@ -152,11 +164,14 @@ module mbf_rot_nco
                   multiplier_r[1], bit_count_r == SIGN_BIT - 1'b1, multiplicand_r <<< 1
               );
               step_carry_r <= multiplier_r[1] && (bit_count_r == SIGN_BIT - 1'b1);
-              product_r <= product_r + step_r + PRODUCT_ACC_W'(step_carry_r);
+              product_low_r <= low_sum[LOW_W-1:0];
+              low_carry_r <= low_sum[LOW_W];
+              product_high_r <= product_high_r + step_r[PRODUCT_ACC_W-1:LOW_W] +
+                  HIGH_W'(low_carry_r);
               multiplicand_r <= multiplicand_r <<< 1;
               multiplier_r <= multiplier_r >> 1;
             end else begin
-              shadow_freq_r <= {setup_freq_r, SLOPE_FRAC'(0)} + ACC_W'(product_r);
+              shadow_freq_r <= ACC_W'({product_high_r + HIGH_W'(low_carry_r), product_low_r});
               setup_ready_r <= 1'b1;
               setup_state_r <= SETUP_IDLE;
             end
