@@ -1081,7 +1081,7 @@ The table below gives the timing.
    * - Throughput
      - one beat per cycle, no back-pressure
    * - NCO setup
-     - 21 cycles after ``i_setup_entry_valid``
+     - 23 cycles after ``i_setup_entry_valid``
 
 The setup broadcast loads the shadow profile (bank, profile per beam and
 start sample). The NCO switches to it on the F0 beat with ``marker.start`` of

@@ -181,52 +181,82 @@ module mbf_rot_nco
     end
   end
 
-  assign o_setup_ready = setup_ready_r;
+  // The start values of the running part follow the setup by two cycles
+  logic [1:0] start_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_valid_r <= '0;
+    end else begin
+      start_valid_r <= {start_valid_r[0], setup_ready_r};
+    end
+  end
+
+  assign o_setup_ready = setup_ready_r && (&start_valid_r);
 
   // --------------------------------------------------------------------------
   // Running frequency and phase
   // --------------------------------------------------------------------------
+  // The next segment and the slope of the current one are registered with
+  // the segment, and the start beat takes values formed from the setup, so
+  // that a step holds one compare and one adder.
   typedef struct packed {
-    logic [ACC_W-1:0]     freq;
-    logic [SEGMENT_W-1:0] segment;
-  } advance_t;
+    logic                          used;
+    depth_index_t                  start;
+    logic [NCO_FREQ_W-1:0]         freq;
+    logic signed [NCO_SLOPE_W-1:0] slope;
+  } ahead_t;
 
-  logic     [       ACC_W-1:0] freq_r;
-  logic     [ NCO_PHASE_W-1:0] theta_r;
-  logic     [   SEGMENT_W-1:0] segment_r;
-  logic     [NCO_SEGMENTS-1:0] used_r;
-  advance_t                    line_advance;
-  advance_t                    start_advance;
-  logic     [  NCO_FREQ_W-1:0] line_omega;
-  logic     [  NCO_FREQ_W-1:0] start_omega;
+  logic   [       ACC_W-1:0] freq_r;
+  logic   [ NCO_PHASE_W-1:0] theta_r;
+  logic   [   SEGMENT_W-1:0] segment_r;
+  logic   [NCO_SEGMENTS-1:0] used_r;
+  ahead_t                    ahead_r;
+  ahead_t                    start_ahead_r;
+  logic   [       ACC_W-1:0] start_stay_r;
+  logic                      line_enter;
+  logic                      start_enter;
+  logic   [   SEGMENT_W-1:0] line_segment;
+  logic   [   SEGMENT_W-1:0] start_segment;
+  logic   [       ACC_W-1:0] line_freq;
+  logic   [       ACC_W-1:0] start_freq;
+  logic   [  NCO_FREQ_W-1:0] line_omega;
+  logic   [  NCO_FREQ_W-1:0] start_omega;
 
-  // Frequency and segment after one sample at depth i_depth
-  function automatic advance_t advance(
-      logic [ACC_W-1:0] freq, logic [SEGMENT_W-1:0] segment, logic [NCO_SEGMENTS-1:0] used,
-      nco_segment_t [NCO_SEGMENTS-1:0] segments, depth_index_t depth);
-    advance_t                 result;
-    logic     [SEGMENT_W-1:0] next;
-    logic                     enter;
-    next = segment + 1'b1;
-    enter = (segment != SEGMENT_W'(NCO_SEGMENTS - 1)) && used[next]
-         && ({1'b0, depth} + 1'b1 >= {1'b0, segments[next].start_sample});
-    if (enter) begin
-      result.freq    = {segments[next].freq, SLOPE_FRAC'(0)};
-      result.segment = next;
-    end else begin
-      result.freq    = freq + ACC_W'(segments[segment].slope);
-      result.segment = segment;
-    end
+  // Next segment of a chain, which is entered while it is in use, and the
+  // slope of the segment itself
+  function automatic ahead_t look_ahead(logic [SEGMENT_W-1:0] segment,
+                                        logic [NCO_SEGMENTS-1:0] used,
+                                        nco_segment_t [NCO_SEGMENTS-1:0] segments);
+    ahead_t                 result;
+    logic   [SEGMENT_W-1:0] next;
+    next         = segment + 1'b1;
+    result.used  = (segment != SEGMENT_W'(NCO_SEGMENTS - 1)) && used[next];
+    result.start = segments[next].start_sample;
+    result.freq  = segments[next].freq;
+    result.slope = segments[segment].slope;
     return result;
   endfunction
+
+  // The segment after one sample at depth i_depth
+  function automatic logic enters(logic used, depth_index_t start, depth_index_t depth);
+    return used && ({1'b0, depth} + 1'b1 >= {1'b0, start});
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    start_ahead_r <= look_ahead(setup_segment_r, setup_used_r, i_shadow_segments);
+    start_stay_r  <= shadow_freq_r + ACC_W'(start_ahead_r.slope);
+  end
 
   // The start beat of a line runs on the shadow values. Both cases are formed
   // in full and i_start, which arrives late from the front, picks one at the
   // registers.
-  assign line_advance = advance(freq_r, segment_r, used_r, i_line_segments, i_depth);
-  assign start_advance = advance(
-      shadow_freq_r, setup_segment_r, setup_used_r, i_shadow_segments, i_depth
-  );
+  assign line_enter = enters(ahead_r.used, ahead_r.start, i_depth);
+  assign start_enter = enters(start_ahead_r.used, start_ahead_r.start, i_depth);
+  assign line_segment = line_enter ? segment_r + 1'b1 : segment_r;
+  assign start_segment = start_enter ? setup_segment_r + 1'b1 : setup_segment_r;
+  assign line_freq = line_enter ? {ahead_r.freq, SLOPE_FRAC'(0)} : freq_r + ACC_W'(ahead_r.slope);
+  assign start_freq = start_enter ? {start_ahead_r.freq, SLOPE_FRAC'(0)} : start_stay_r;
   assign line_omega = freq_r[ACC_W-1-:NCO_FREQ_W];
   assign start_omega = shadow_freq_r[ACC_W-1-:NCO_FREQ_W];
 
@@ -236,6 +266,7 @@ module mbf_rot_nco
       theta_r   <= '0;
       segment_r <= '0;
       used_r    <= '0;
+      ahead_r   <= '0;
       o_omega   <= '0;
       o_theta   <= '0;
     end else if (i_step) begin
@@ -244,14 +275,16 @@ module mbf_rot_nco
         o_theta   <= '0;
         theta_r   <= start_omega;
         used_r    <= setup_used_r;
-        segment_r <= start_advance.segment;
-        freq_r    <= start_advance.freq;
+        segment_r <= start_segment;
+        freq_r    <= start_freq;
+        ahead_r   <= look_ahead(start_segment, setup_used_r, i_shadow_segments);
       end else begin
         o_omega   <= line_omega;
         o_theta   <= theta_r;
         theta_r   <= theta_r + line_omega;
-        segment_r <= line_advance.segment;
-        freq_r    <= line_advance.freq;
+        segment_r <= line_segment;
+        freq_r    <= line_freq;
+        ahead_r   <= look_ahead(line_segment, used_r, i_line_segments);
       end
     end
   end
