@@ -219,6 +219,11 @@ module mbf_rot_nco
   logic   [   SEGMENT_W-1:0] line_segment;
   logic   [   SEGMENT_W-1:0] start_segment;
   logic   [       ACC_W-1:0] line_freq;
+  logic   [       ACC_W-1:0] slope_ext;
+  logic   [    SLOPE_FRAC:0] fraction_sum;
+  logic   [  NCO_FREQ_W-1:0] whole_sum;
+  logic   [  NCO_FREQ_W-1:0] whole_sum_carry;
+  logic   [       ACC_W-1:0] stay_freq;
   logic   [       ACC_W-1:0] start_freq;
   logic   [  NCO_FREQ_W-1:0] line_omega;
   logic   [  NCO_FREQ_W-1:0] start_omega;
@@ -248,6 +253,17 @@ module mbf_rot_nco
     start_stay_r  <= shadow_freq_r + ACC_W'(start_ahead_r.slope);
   end
 
+  // Step within a segment. The fraction and the frequency word are added
+  // apart, the word both with and without the carry of the fraction, so that
+  // no adder spans the 40 bits.
+  assign slope_ext = ACC_W'(ahead_r.slope);
+  assign fraction_sum = {1'b0, freq_r[SLOPE_FRAC-1:0]} + {1'b0, slope_ext[SLOPE_FRAC-1:0]};
+  assign whole_sum = freq_r[ACC_W-1:SLOPE_FRAC] + slope_ext[ACC_W-1:SLOPE_FRAC];
+  assign whole_sum_carry = freq_r[ACC_W-1:SLOPE_FRAC] + slope_ext[ACC_W-1:SLOPE_FRAC] + 1'b1;
+  assign stay_freq = {
+    fraction_sum[SLOPE_FRAC] ? whole_sum_carry : whole_sum, fraction_sum[SLOPE_FRAC-1:0]
+  };
+
   // The start beat of a line runs on the shadow values. Both cases are formed
   // in full and i_start, which arrives late from the front, picks one at the
   // registers.
@@ -255,7 +271,7 @@ module mbf_rot_nco
   assign start_enter = enters(start_ahead_r.used, start_ahead_r.start, i_depth);
   assign line_segment = line_enter ? segment_r + 1'b1 : segment_r;
   assign start_segment = start_enter ? setup_segment_r + 1'b1 : setup_segment_r;
-  assign line_freq = line_enter ? {ahead_r.freq, SLOPE_FRAC'(0)} : freq_r + ACC_W'(ahead_r.slope);
+  assign line_freq = line_enter ? {ahead_r.freq, SLOPE_FRAC'(0)} : stay_freq;
   assign start_freq = start_enter ? {start_ahead_r.freq, SLOPE_FRAC'(0)} : start_stay_r;
   assign line_omega = freq_r[ACC_W-1-:NCO_FREQ_W];
   assign start_omega = shadow_freq_r[ACC_W-1-:NCO_FREQ_W];
