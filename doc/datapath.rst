@@ -1240,7 +1240,8 @@ saturate.
 ----------------------
 
 The FIR has 128 multipliers (25 x 18 bits): 32 taps for I and Q of two beams
-per cycle. Beams 0 and 1 use them in the cycle after their sample is formed.
+per cycle. Beams 0 and 1 are selected onto them in the cycle after their
+sample is formed, and multiplied from registers in the next.
 Lines with three or four beams at ``R >= 2`` use a second cycle for beams 2 and
 3. The first output of a line has only tap 0, so its beams 0 and 1 are formed
 in the second cycle on the tap-31 multipliers, which carry no history there.
