@@ -27,6 +27,8 @@ module mbf_rot_nco
   localparam int SEGMENT_W = $clog2(NCO_SEGMENTS);
   localparam int OFFSET_W = DEPTH_INDEX_W + 1;
   localparam int PRODUCT_ACC_W = NCO_SLOPE_W + OFFSET_W;
+  localparam int LOW_W = PRODUCT_ACC_W / 2 + 1;
+  localparam int HIGH_W = PRODUCT_ACC_W - LOW_W;
   localparam int COUNT_W = $clog2(OFFSET_W + 1);
   localparam logic [COUNT_W-1:0] SIGN_BIT = COUNT_W'(OFFSET_W - 1);
 
@@ -57,10 +59,13 @@ module mbf_rot_nco
   depth_index_t                     setup_start_r;
   logic         [    SEGMENT_W-1:0] setup_segment_r;
   logic         [ NCO_SEGMENTS-1:0] setup_used_r;
-  logic         [   NCO_FREQ_W-1:0] setup_freq_r;
   logic signed  [PRODUCT_ACC_W-1:0] multiplicand_r;
   logic         [     OFFSET_W-1:0] multiplier_r;
-  logic signed  [PRODUCT_ACC_W-1:0] product_r;
+  logic         [        LOW_W-1:0] product_low_r;
+  logic         [       HIGH_W-1:0] product_high_r;
+  logic                             low_carry_r;
+  logic         [          LOW_W:0] low_sum;
+  logic         [PRODUCT_ACC_W-1:0] product_start;
   logic         [      COUNT_W-1:0] bit_count_r;
   logic         [        ACC_W-1:0] shadow_freq_r;
   logic                             setup_ready_r;
@@ -68,9 +73,11 @@ module mbf_rot_nco
   logic         [ NCO_SEGMENTS-1:0] shadow_used;
   logic         [    SEGMENT_W-1:0] shadow_segment;
   logic signed  [     OFFSET_W-1:0] shadow_offset;
-  logic signed  [PRODUCT_ACC_W-1:0] product_step;
-  logic                             product_carry;
-  logic                             sign_step_r;
+  logic signed  [PRODUCT_ACC_W-1:0] step_r;
+  logic                             step_carry_r;
+
+  assign product_start = PRODUCT_ACC_W'({i_shadow_segments[setup_segment_r].freq, SLOPE_FRAC'(0)});
+  assign low_sum = {1'b0, product_low_r} + {1'b0, step_r[LOW_W-1:0]} + (LOW_W + 1)'(step_carry_r);
 
   always_comb begin
     shadow_used    = used_mask(i_shadow_segments);
@@ -84,17 +91,20 @@ module mbf_rot_nco
         $signed({1'b0, i_shadow_segments[setup_segment_r].start_sample});
   end
 
-  // Shift-and-add over the offset bits; the top bit carries negative weight.
-  // Its subtraction adds the complement and a carry, so that no negation
-  // precedes the adder.
-  always_comb begin
-    product_step  = '0;
-    product_carry = 1'b0;
-    if (multiplier_r[0]) begin
-      product_step  = sign_step_r ? ~multiplicand_r : multiplicand_r;
-      product_carry = sign_step_r;
+  // Shift-and-add over the offset bits, starting from the frequency of the
+  // segment; the top bit carries negative weight. Its subtraction adds the
+  // complement and a carry, so that no negation precedes the adder. The term
+  // of each step is registered in the step before, and the sum is kept in two
+  // halves whose carry reaches the upper half one step later, so that only a
+  // short adder lies between two registers. The last count adds the final
+  // carry.
+  function automatic logic signed [PRODUCT_ACC_W-1:0] step_term(
+      logic multiplier_bit, logic sign, logic signed [PRODUCT_ACC_W-1:0] multiplicand);
+    if (!multiplier_bit) begin
+      return '0;
     end
-  end
+    return sign ? ~multiplicand : multiplicand;
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -103,12 +113,14 @@ module mbf_rot_nco
       setup_start_r   <= '0;
       setup_segment_r <= '0;
       setup_used_r    <= '0;
-      setup_freq_r    <= '0;
       multiplicand_r  <= '0;
       multiplier_r    <= '0;
-      product_r       <= '0;
+      product_low_r   <= '0;
+      product_high_r  <= '0;
+      low_carry_r     <= 1'b0;
       bit_count_r     <= '0;
-      sign_step_r     <= 1'b0;
+      step_r          <= '0;
+      step_carry_r    <= 1'b0;
       shadow_freq_r   <= '0;
     end else begin
       // A new setup restarts, since a tap line may start before the last one finished
@@ -130,25 +142,36 @@ module mbf_rot_nco
           end
 
           SETUP_FETCH: begin
-            setup_freq_r   <= i_shadow_segments[setup_segment_r].freq;
             multiplicand_r <= PRODUCT_ACC_W'(i_shadow_segments[setup_segment_r].slope);
-            multiplier_r   <= shadow_offset;
-            product_r      <= '0;
-            bit_count_r    <= '0;
-            sign_step_r    <= SIGN_BIT == '0;
-            setup_state_r  <= SETUP_MULTIPLY;
+            multiplier_r <= shadow_offset;
+            product_low_r <= product_start[LOW_W-1:0];
+            product_high_r <= product_start[PRODUCT_ACC_W-1:LOW_W];
+            low_carry_r <= 1'b0;
+            bit_count_r <= '0;
+            step_r <= step_term(
+                shadow_offset[0],
+                SIGN_BIT == '0,
+                PRODUCT_ACC_W'(i_shadow_segments[setup_segment_r].slope)
+            );
+            step_carry_r <= shadow_offset[0] && (SIGN_BIT == '0);
+            setup_state_r <= SETUP_MULTIPLY;
           end
 
-          // The last count adds the sum into the frequency a cycle later
           default: begin
             bit_count_r <= bit_count_r + 1'b1;
-            sign_step_r <= bit_count_r == SIGN_BIT - 1'b1;
             if (bit_count_r <= SIGN_BIT) begin
-              product_r      <= product_r + product_step + PRODUCT_ACC_W'(product_carry);
+              step_r <= step_term(
+                  multiplier_r[1], bit_count_r == SIGN_BIT - 1'b1, multiplicand_r <<< 1
+              );
+              step_carry_r <= multiplier_r[1] && (bit_count_r == SIGN_BIT - 1'b1);
+              product_low_r <= low_sum[LOW_W-1:0];
+              low_carry_r <= low_sum[LOW_W];
+              product_high_r <= product_high_r + step_r[PRODUCT_ACC_W-1:LOW_W] +
+                  HIGH_W'(low_carry_r);
               multiplicand_r <= multiplicand_r <<< 1;
-              multiplier_r   <= multiplier_r >> 1;
+              multiplier_r <= multiplier_r >> 1;
             end else begin
-              shadow_freq_r <= {setup_freq_r, SLOPE_FRAC'(0)} + ACC_W'(product_r);
+              shadow_freq_r <= ACC_W'({product_high_r + HIGH_W'(low_carry_r), product_low_r});
               setup_ready_r <= 1'b1;
               setup_state_r <= SETUP_IDLE;
             end
@@ -158,52 +181,98 @@ module mbf_rot_nco
     end
   end
 
-  assign o_setup_ready = setup_ready_r;
+  // The start values of the running part follow the setup by two cycles
+  logic [1:0] start_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_valid_r <= '0;
+    end else begin
+      start_valid_r <= {start_valid_r[0], setup_ready_r};
+    end
+  end
+
+  assign o_setup_ready = setup_ready_r && (&start_valid_r);
 
   // --------------------------------------------------------------------------
   // Running frequency and phase
   // --------------------------------------------------------------------------
+  // The next segment and the slope of the current one are registered with
+  // the segment, and the start beat takes values formed from the setup, so
+  // that a step holds one compare and one adder.
   typedef struct packed {
-    logic [ACC_W-1:0]     freq;
-    logic [SEGMENT_W-1:0] segment;
-  } advance_t;
+    logic                          used;
+    depth_index_t                  start;
+    logic [NCO_FREQ_W-1:0]         freq;
+    logic signed [NCO_SLOPE_W-1:0] slope;
+  } ahead_t;
 
-  logic     [       ACC_W-1:0] freq_r;
-  logic     [ NCO_PHASE_W-1:0] theta_r;
-  logic     [   SEGMENT_W-1:0] segment_r;
-  logic     [NCO_SEGMENTS-1:0] used_r;
-  advance_t                    line_advance;
-  advance_t                    start_advance;
-  logic     [  NCO_FREQ_W-1:0] line_omega;
-  logic     [  NCO_FREQ_W-1:0] start_omega;
+  logic   [       ACC_W-1:0] freq_r;
+  logic   [ NCO_PHASE_W-1:0] theta_r;
+  logic   [   SEGMENT_W-1:0] segment_r;
+  logic   [NCO_SEGMENTS-1:0] used_r;
+  ahead_t                    ahead_r;
+  ahead_t                    start_ahead_r;
+  logic   [       ACC_W-1:0] start_stay_r;
+  logic                      line_enter;
+  logic                      start_enter;
+  logic   [   SEGMENT_W-1:0] line_segment;
+  logic   [   SEGMENT_W-1:0] start_segment;
+  logic   [       ACC_W-1:0] line_freq;
+  logic   [       ACC_W-1:0] slope_ext;
+  logic   [    SLOPE_FRAC:0] fraction_sum;
+  logic   [  NCO_FREQ_W-1:0] whole_sum;
+  logic   [  NCO_FREQ_W-1:0] whole_sum_carry;
+  logic   [       ACC_W-1:0] stay_freq;
+  logic   [       ACC_W-1:0] start_freq;
+  logic   [  NCO_FREQ_W-1:0] line_omega;
+  logic   [  NCO_FREQ_W-1:0] start_omega;
 
-  // Frequency and segment after one sample at depth i_depth
-  function automatic advance_t advance(
-      logic [ACC_W-1:0] freq, logic [SEGMENT_W-1:0] segment, logic [NCO_SEGMENTS-1:0] used,
-      nco_segment_t [NCO_SEGMENTS-1:0] segments, depth_index_t depth);
-    advance_t                 result;
-    logic     [SEGMENT_W-1:0] next;
-    logic                     enter;
-    next = segment + 1'b1;
-    enter = (segment != SEGMENT_W'(NCO_SEGMENTS - 1)) && used[next]
-         && ({1'b0, depth} + 1'b1 >= {1'b0, segments[next].start_sample});
-    if (enter) begin
-      result.freq    = {segments[next].freq, SLOPE_FRAC'(0)};
-      result.segment = next;
-    end else begin
-      result.freq    = freq + ACC_W'(segments[segment].slope);
-      result.segment = segment;
-    end
+  // Next segment of a chain, which is entered while it is in use, and the
+  // slope of the segment itself
+  function automatic ahead_t look_ahead(logic [SEGMENT_W-1:0] segment,
+                                        logic [NCO_SEGMENTS-1:0] used,
+                                        nco_segment_t [NCO_SEGMENTS-1:0] segments);
+    ahead_t                 result;
+    logic   [SEGMENT_W-1:0] next;
+    next         = segment + 1'b1;
+    result.used  = (segment != SEGMENT_W'(NCO_SEGMENTS - 1)) && used[next];
+    result.start = segments[next].start_sample;
+    result.freq  = segments[next].freq;
+    result.slope = segments[segment].slope;
     return result;
   endfunction
+
+  // The segment after one sample at depth i_depth
+  function automatic logic enters(logic used, depth_index_t start, depth_index_t depth);
+    return used && ({1'b0, depth} + 1'b1 >= {1'b0, start});
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    start_ahead_r <= look_ahead(setup_segment_r, setup_used_r, i_shadow_segments);
+    start_stay_r  <= shadow_freq_r + ACC_W'(start_ahead_r.slope);
+  end
+
+  // Step within a segment. The fraction and the frequency word are added
+  // apart, the word both with and without the carry of the fraction, so that
+  // no adder spans the 40 bits.
+  assign slope_ext = ACC_W'(ahead_r.slope);
+  assign fraction_sum = {1'b0, freq_r[SLOPE_FRAC-1:0]} + {1'b0, slope_ext[SLOPE_FRAC-1:0]};
+  assign whole_sum = freq_r[ACC_W-1:SLOPE_FRAC] + slope_ext[ACC_W-1:SLOPE_FRAC];
+  assign whole_sum_carry = freq_r[ACC_W-1:SLOPE_FRAC] + slope_ext[ACC_W-1:SLOPE_FRAC] + 1'b1;
+  assign stay_freq = {
+    fraction_sum[SLOPE_FRAC] ? whole_sum_carry : whole_sum, fraction_sum[SLOPE_FRAC-1:0]
+  };
 
   // The start beat of a line runs on the shadow values. Both cases are formed
   // in full and i_start, which arrives late from the front, picks one at the
   // registers.
-  assign line_advance = advance(freq_r, segment_r, used_r, i_line_segments, i_depth);
-  assign start_advance = advance(
-      shadow_freq_r, setup_segment_r, setup_used_r, i_shadow_segments, i_depth
-  );
+  assign line_enter = enters(ahead_r.used, ahead_r.start, i_depth);
+  assign start_enter = enters(start_ahead_r.used, start_ahead_r.start, i_depth);
+  assign line_segment = line_enter ? segment_r + 1'b1 : segment_r;
+  assign start_segment = start_enter ? setup_segment_r + 1'b1 : setup_segment_r;
+  assign line_freq = line_enter ? {ahead_r.freq, SLOPE_FRAC'(0)} : stay_freq;
+  assign start_freq = start_enter ? {start_ahead_r.freq, SLOPE_FRAC'(0)} : start_stay_r;
   assign line_omega = freq_r[ACC_W-1-:NCO_FREQ_W];
   assign start_omega = shadow_freq_r[ACC_W-1-:NCO_FREQ_W];
 
@@ -213,6 +282,7 @@ module mbf_rot_nco
       theta_r   <= '0;
       segment_r <= '0;
       used_r    <= '0;
+      ahead_r   <= '0;
       o_omega   <= '0;
       o_theta   <= '0;
     end else if (i_step) begin
@@ -221,14 +291,16 @@ module mbf_rot_nco
         o_theta   <= '0;
         theta_r   <= start_omega;
         used_r    <= setup_used_r;
-        segment_r <= start_advance.segment;
-        freq_r    <= start_advance.freq;
+        segment_r <= start_segment;
+        freq_r    <= start_freq;
+        ahead_r   <= look_ahead(start_segment, setup_used_r, i_shadow_segments);
       end else begin
         o_omega   <= line_omega;
         o_theta   <= theta_r;
         theta_r   <= theta_r + line_omega;
-        segment_r <= line_advance.segment;
-        freq_r    <= line_advance.freq;
+        segment_r <= line_segment;
+        freq_r    <= line_freq;
+        ahead_r   <= look_ahead(line_segment, used_r, i_line_segments);
       end
     end
   end
