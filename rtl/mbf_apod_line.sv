@@ -62,14 +62,14 @@ module mbf_apod_line
   always_comb begin
     logic [REM_W-1:0] trial;
     remainder_a = {remainder_r[REM_W-3:0], radicand_r[RADICAND_W-1-:2]};
-    trial       = REM_W'({root_r, 2'b01});
+    trial       = {root_r, 2'b01};
     root_a      = {root_r[ROOT_W-2:0], 1'b0};
     if (remainder_a >= trial) begin
       remainder_a = remainder_a - trial;
       root_a[0]   = 1'b1;
     end
     remainder_b = {remainder_a[REM_W-3:0], radicand_r[RADICAND_W-3-:2]};
-    trial       = REM_W'({root_a, 2'b01});
+    trial       = {root_a, 2'b01};
     root_b      = {root_a[ROOT_W-2:0], 1'b0};
     if (remainder_b >= trial) begin
       remainder_b = remainder_b - trial;

@@ -497,7 +497,7 @@ module mbf_dma
 
   a_record_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pk_open |-> REC_PTR_W'(head_r - tail_r) < REC_PTR_W'(RECORDS));
+      pk_open |-> (head_r - tail_r) < REC_PTR_W'(RECORDS));
 
   // Slot data goes out only between an acknowledged in-progress descriptor
   // and the final one, so a slot is never written under a complete descriptor.
@@ -523,8 +523,8 @@ module mbf_dma
 
   a_cursor_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      REC_PTR_W'(a_ptr - f_ptr) <= REC_PTR_W'(head_r - f_ptr) &&
-      REC_PTR_W'(f_ptr - tail_r) <= REC_PTR_W'(head_r - tail_r));
+      (a_ptr - f_ptr) <= (head_r - f_ptr) &&
+      (f_ptr - tail_r) <= (head_r - tail_r));
 
   // Cover points
   c_dma_overflow_drop :
