@@ -26,8 +26,10 @@ BUILDS       = full min
 LIST_full    = $(RTL_FULL)
 LIST_min     = $(RTL_MIN)
 
+# Every warning fails the target. Waivers, each with its reason, are in
+# lint/verilator.vlt and lint/slang.f.
 VERILATOR_LINT = verilator --lint-only -Wall --timescale 1ns/1ps lint/verilator.vlt
-SLANG_LINT     = slang --quiet --timescale 1ns/1ps -Wextra
+SLANG_LINT     = slang --quiet --timescale 1ns/1ps -Wextra -Werror -f lint/slang.f
 
 .PHONY: all ci lint test elab test-python scenes accuracy throughput latency image coverage formal mutants synth synth-unit pnr pnr-unit equiv gate tool-versions clean
 
