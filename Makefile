@@ -6,6 +6,7 @@ include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
 include tools/gate.mk
+include tools/mutants.mk
 include pnr/units.mk
 
 BUILD       ?= build
@@ -151,7 +152,8 @@ formal-%:
 # Mutants: deliberate one-line faults applied to copies of the RTL
 # ----------------------------------------------------------------------------
 mutants:
-	SIM_CMD="$(SIM_CMD)" SIM_ELAB_CMD="$(SIM_ELAB_CMD)" $(PYTHON) dv/mutants/run_mutants.py \
+	SIM_CMD="$(SIM_CMD)" SIM_ELAB_CMD="$(SIM_ELAB_CMD)" MUTANT_EQUIV_CMD="$(MUTANT_EQUIV_CMD)" \
+	  TMPDIR=/tmp $(PYTHON) dv/mutants/run_mutants.py \
 	  --ci --build $(BUILD)/mutants --seed $(SEED) --jobs $(JOBS)
 
 # ----------------------------------------------------------------------------

@@ -3,10 +3,11 @@
 # run_mutants.py : runs each mutant of the table against its test
 # ============================================================================
 """Apply each one-line fault of the mutant table to a copy of rtl/ and run
-the row's test on it under the simulator.
+the row's test on it under the simulator, or its equivalence proof.
 
-The simulator and its elaboration-only command come from the make include in
-tools/ through SIM_CMD and SIM_ELAB_CMD, so this file stays free of tool names.
+The simulator, its elaboration-only command and the equivalence checker come
+from the make include in tools/ through SIM_CMD, SIM_ELAB_CMD and
+MUTANT_EQUIV_CMD, so this file stays free of tool names.
 """
 
 import argparse
@@ -25,9 +26,14 @@ from run_tests import judge, parse_list  # noqa: E402
 
 HERE = os.path.join(ROOT, "dv", "mutants")
 HEADER = ["id", "file", "line", "unit", "class", "operator", "test", "old", "new", "waiver"]
+PROOF_HEADER = ["id", "checker", "target", "files", "options"]
+CHECKERS = ("equiv", "eqy")
+PROVED_TAG = "proved:"
 MAX_WAIVED = 2
 
 KILLED = "killed"
+PROVED = "proved"
+NO_PROOF = "no proof"
 SURVIVED = "survived"
 NO_BUILD = "no build"
 TIME_OUT = "time-out"
@@ -61,13 +67,41 @@ def read_table(path):
     return rows
 
 
-def is_known(row):
-    """A survivor listed in the README's known issues, with its reason."""
-    return row["waiver"].strip().startswith("known:")
+def is_proved(row):
+    """A row whose mutant is equal to the RTL at the ports, by a kept proof."""
+    return row["waiver"].strip().startswith(PROVED_TAG)
 
 
 def is_waiver(row):
-    return bool(row["waiver"].strip()) and not is_known(row)
+    return bool(row["waiver"].strip()) and not is_proved(row)
+
+
+def read_proofs(path, rows):
+    """Proof of each row marked proved, and of no other row."""
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    if not lines or lines[0].split("\t") != PROOF_HEADER:
+        sys.exit(f"run_mutants: {path} does not start with the proof header")
+    proofs = {}
+    for number, line in enumerate(lines[1:], 2):
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != len(PROOF_HEADER):
+            sys.exit(f"run_mutants: {path}:{number}: {len(fields)} columns, "
+                     f"not {len(PROOF_HEADER)}")
+        proof = dict(zip(PROOF_HEADER, fields))
+        if proof["checker"] not in CHECKERS:
+            sys.exit(f"run_mutants: {path}:{number}: unknown checker {proof['checker']}")
+        proof["files"] = [f for f in proof["files"].split(",") if f]
+        proof["options"] = proof["options"].split()
+        proofs[proof["id"]] = proof
+    marked = {row["id"] for row in rows if is_proved(row)}
+    if marked != set(proofs):
+        sys.exit(f"run_mutants: rows marked proved ({', '.join(sorted(marked)) or 'none'}) "
+                 f"and proofs of {os.path.relpath(path, ROOT)} "
+                 f"({', '.join(sorted(proofs)) or 'none'}) differ")
+    return proofs
 
 
 def read_units(path):
@@ -117,11 +151,11 @@ def flatten(filelist, seen=None):
 # ============================================================================
 # One mutant
 # ============================================================================
-def run(cmd, log, timeout):
+def run(cmd, log, timeout, cwd=ROOT):
     with open(log, "a") as handle:
         handle.write("$ " + " ".join(shlex.quote(c) for c in cmd) + "\n")
     try:
-        proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+        proc = subprocess.run(cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                               text=True, timeout=timeout, errors="replace")
         rc, out, timed_out = proc.returncode, proc.stdout, False
     except subprocess.TimeoutExpired as exc:
@@ -155,6 +189,63 @@ def apply_fault(row, copy_rtl):
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     return None, note
+
+
+def write_list(path, files):
+    with open(path, "w") as handle:
+        handle.write("\n".join(files) + "\n")
+
+
+def run_proof(row, proof, args):
+    """Equivalence of the mutant and the RTL, by the proof kept for the row."""
+    work = os.path.join(args.build, row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    copy_rtl = os.path.join(work, "rtl")
+    shutil.copytree(os.path.join(ROOT, "rtl"), copy_rtl)
+    log = os.path.join(work, "run.log")
+    open(log, "w").close()
+    start = time.time()
+
+    state, note = apply_fault(row, copy_rtl)
+    if state:
+        return state, note, time.time() - start, log
+    if row["file"] not in proof["files"]:
+        return NOT_JUDGED, f"{row['file']} is not in the proof", 0.0, log
+
+    # File lists of both sides, the copy in place of rtl/ on the mutant side
+    golden = os.path.join(work, "golden.f")
+    candidate = os.path.join(work, "candidate.f")
+    write_list(golden, [os.path.join(ROOT, f) for f in proof["files"]])
+    write_list(candidate, [os.path.join(copy_rtl, os.path.relpath(f, "rtl"))
+                           if f.startswith("rtl/") else os.path.join(ROOT, f)
+                           for f in proof["files"]])
+
+    if proof["checker"] == "equiv":
+        cmd = (shlex.split(args.equiv) + ["--top", proof["target"], "--golden", golden,
+                                          "--candidate", candidate,
+                                          "--work", os.path.join(work, "equiv"),
+                                          "--wall", str(args.proof_timeout)] + proof["options"])
+    else:
+        # The configuration reads golden.f and candidate.f from its own folder
+        config = os.path.join(work, os.path.basename(proof["target"]))
+        shutil.copy(os.path.join(ROOT, proof["target"]), config)
+        cmd = shlex.split(args.eqy) + ["-f", "-d", os.path.join(work, "eqy")] + \
+            proof["options"] + [config]
+    rc, out, timed_out = run(cmd, log, args.proof_timeout + 120,
+                             cwd=work if proof["checker"] == "eqy" else ROOT)
+    if timed_out:
+        return TIME_OUT, "in the proof", time.time() - start, log
+    if rc != 0 or (proof["checker"] == "eqy" and not eqy_passed(out)):
+        return NO_PROOF, out.strip().splitlines()[-1][:80] if out.strip() else "", \
+            time.time() - start, log
+    return PROVED, note, time.time() - start, log
+
+
+def eqy_passed(out):
+    """Every partition of the open checker proved, none failed or left unknown."""
+    return ("Successfully proved designs equivalent" in out
+            and "Failed to prove" not in out)
 
 
 def run_mutant(row, test, args):
@@ -220,10 +311,16 @@ def main():
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
     parser.add_argument("--sim", default=os.environ.get("SIM_CMD", ""))
     parser.add_argument("--elab", default=os.environ.get("SIM_ELAB_CMD", ""))
+    parser.add_argument("--equiv", default=os.environ.get("MUTANT_EQUIV_CMD", ""),
+                        help="equivalence proof of the team's checker")
+    parser.add_argument("--eqy", default="eqy", help="open equivalence checker")
+    parser.add_argument("--proofs", default=os.path.join(HERE, "proofs.tsv"))
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--proof-timeout", type=int, default=900,
+                        help="wall budget of one equivalence proof, in s")
     args = parser.parse_args()
     if not args.sim or not args.elab:
         sys.exit("run_mutants: no simulator command (SIM_CMD and SIM_ELAB_CMD); "
@@ -245,6 +342,7 @@ def main():
         return 1
 
     rows = read_table(table)
+    proofs = read_proofs(os.path.abspath(args.proofs), rows)
     if args.ci:
         units = read_units(os.path.join(HERE, "units_in_ci.txt"))
     else:
@@ -256,7 +354,7 @@ def main():
 
     # Baselines of the tests in use
     results = {}
-    needed = sorted({r["test"] for r in chosen if r["test"] in tests})
+    needed = sorted({r["test"] for r in chosen if r["test"] in tests and r["id"] not in proofs})
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         baseline = dict(zip(needed, pool.map(lambda n: run_baseline(tests[n], args), needed)))
 
@@ -264,7 +362,13 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {}
         for row in chosen:
-            if row["test"] not in tests:
+            if row["id"] in proofs:
+                if proofs[row["id"]]["checker"] == "equiv" and not args.equiv:
+                    results[row["id"]] = (NOT_JUDGED, "no equivalence checker command "
+                                          "(MUTANT_EQUIV_CMD)", 0.0, "")
+                else:
+                    futures[pool.submit(run_proof, row, proofs[row["id"]], args)] = row["id"]
+            elif row["test"] not in tests:
                 results[row["id"]] = (NOT_JUDGED, f"no test {row['test']} in the test list",
                                       0.0, "")
             elif not baseline[row["test"]]:
@@ -279,21 +383,23 @@ def main():
     # Report
     print(f"{'id':5s} {'unit':6s} {'class':7s} {'operator':18s} {'test':10s} {'result':11s} "
           f"{'time':>6s}  where")
-    passed = failed = waived = known = 0
+    passed = failed = killed = proved = waived = survived = 0
     survivors = []
     for row in chosen:
         state, note, secs, _ = results[row["id"]]
         shown = state
         if state == KILLED:
             passed += 1
-        elif is_known(row) and state == SURVIVED:
-            known += 1
-            shown = state + " (known)"
+            killed += 1
+        elif state == PROVED:
+            passed += 1
+            proved += 1
         elif is_waiver(row):
             waived += 1
             shown = state + " (waived)"
         else:
             failed += 1
+            survived += state == SURVIVED
         if state == SURVIVED:
             survivors.append(row)
         where = f"{row['file']}:{row['line']}" + (f"  {note}" if note else "")
@@ -307,16 +413,12 @@ def main():
         print(f"\nsurvivor {row['id']} {row['file']}:{row['line']} ({row['test']})")
         print(f"  old: {row['old'].strip()}")
         print(f"  new: {row['new'].strip()}")
-        if is_known(row):
-            print(f"  known issue: {row['waiver'].strip()[len('known:'):].strip()}")
-        elif row["waiver"].strip():
+        if row["waiver"].strip():
             print(f"  waived: {row['waiver'].strip()}")
 
     print()
-    if waived:
-        print(f"{waived} waived")
-    if known:
-        print(f"known issues: {known} survivor(s) listed in the README")
+    print(f"killed {killed}, proved equivalent {proved}, waived {waived}, "
+          f"survived {survived}, other failures {failed - survived}")
     if later:
         print(f"{len(later)} not run yet")
     if not chosen:
