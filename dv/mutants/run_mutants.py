@@ -163,6 +163,8 @@ def run(cmd, log, timeout, cwd=ROOT):
         if isinstance(out, bytes):
             out = out.decode(errors="replace")
         rc, timed_out = 124, True
+    except OSError as exc:
+        rc, out, timed_out = 127, f"run_mutants: {cmd[0]}: {exc.strerror}", False
     with open(log, "a") as handle:
         handle.write(out + "\n")
     return rc, out, timed_out
