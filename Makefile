@@ -6,6 +6,7 @@ include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
 include tools/gate.mk
+include tools/mutants.mk
 include pnr/units.mk
 
 BUILD       ?= build
@@ -26,8 +27,10 @@ BUILDS       = full min
 LIST_full    = $(RTL_FULL)
 LIST_min     = $(RTL_MIN)
 
+# Every warning fails the target. Waivers, each with its reason, are in
+# lint/verilator.vlt and lint/slang.f.
 VERILATOR_LINT = verilator --lint-only -Wall --timescale 1ns/1ps lint/verilator.vlt
-SLANG_LINT     = slang --quiet --timescale 1ns/1ps -Wextra
+SLANG_LINT     = slang --quiet --timescale 1ns/1ps -Wextra -Werror -f lint/slang.f
 
 .PHONY: all ci lint test elab test-python scenes accuracy throughput latency image coverage formal mutants synth synth-unit pnr pnr-unit equiv gate tool-versions clean
 
@@ -149,7 +152,8 @@ formal-%:
 # Mutants: deliberate one-line faults applied to copies of the RTL
 # ----------------------------------------------------------------------------
 mutants:
-	SIM_CMD="$(SIM_CMD)" SIM_ELAB_CMD="$(SIM_ELAB_CMD)" $(PYTHON) dv/mutants/run_mutants.py \
+	SIM_CMD="$(SIM_CMD)" SIM_ELAB_CMD="$(SIM_ELAB_CMD)" MUTANT_EQUIV_CMD="$(MUTANT_EQUIV_CMD)" \
+	  TMPDIR=/tmp $(PYTHON) dv/mutants/run_mutants.py \
 	  --ci --build $(BUILD)/mutants --seed $(SEED) --jobs $(JOBS)
 
 # ----------------------------------------------------------------------------
