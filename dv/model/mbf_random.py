@@ -25,6 +25,8 @@ RING_BASE      = 0x10000000
 DESC_BASE      = 0x0F000000
 RING_SAMPLES   = 2048
 RING_MARGIN    = 400          # samples of the ring kept free of backlog
+OVERRUN_MARGIN = 64           # samples past the lost bound at an aimed first sample
+OVERRUN_GAP    = (16, 400)    # trigger interval before an aimed line, cycles
 MIN_INTERVAL   = 144          # firing interval floor, cycles
 SWITCH         = 16           # line switch allowance, cycles
 SETUP          = 140          # trigger to first output sample, cycles
@@ -414,10 +416,59 @@ class Expected:
     grouped: bool = False
 
 
-def line_outcome(values, flags, timestamp, entry, tables, build):
-    """Model line of one trigger with the build's options."""
-    return bm.line(values, flags, timestamp, entry, tables, build.has_wave_tx,
-                   build.accept_cutoff)
+def line_outcome(values, flags, timestamp, entry, tables, build, late=None):
+    """Model line of one trigger with the build's options.
+
+    The delay engine reports DELAY one cycle after the first sample that
+    raises it, while the delay buffer reports its cause four cycles after the
+    line's last beat. The line keeps the first cause reported, so DELAY wins
+    over OVERRUN, WINDOW and ADC wherever it occurs in the line.
+    """
+    pairs = bm.needed_pairs(entry, tables, build.has_wave_tx, build.accept_cutoff)
+    result = bm.line(values, flags, timestamp, entry, tables, build.has_wave_tx,
+                     build.accept_cutoff, late, pairs)
+    if not entry.tap:
+        active = pairs[3]
+        outside = (result.frac < bm.FRAC_MIN) | (result.frac > bm.FRAC_MAX)
+        delay = np.nonzero((active & outside).any(axis=(1, 2)))[0]
+        if len(delay):
+            result.cause, result.cause_sample = bm.DROP_DELAY, int(delay[0])
+    return result
+
+
+def first_reach(entry, tables, build):
+    """Highest pointer of the needed pairs at a line's first output sample.
+
+    None when no pair is needed there, when a needed pair there is outside
+    its window, or when the line raises DELAY anywhere, because DELAY is
+    reported ahead of the delay buffer's cause.
+    """
+    try:
+        ptr, frac, _, active = bm.needed_pairs(entry, tables, build.has_wave_tx,
+                                               build.accept_cutoff)
+    except (ValueError, OverflowError):
+        return None
+    needed = active[0]
+    if not needed.any():
+        return None
+    index = ptr[0] - ptr[0].min(axis=1, keepdims=True)
+    outside = (frac < bm.FRAC_MIN) | (frac > bm.FRAC_MAX)
+    if (needed & (index > bm.WINDOW_DEPTH - 1)).any() or \
+            (not entry.tap and (active & outside).any()):
+        return None
+    return int(ptr[0][needed].max())
+
+
+def overrun_late(entry, tables, build, lag):
+    """Needed pairs surely overwritten at the first output sample.
+
+    lag is the lowest front time of the first sample less the trigger. Only
+    the first sample is marked, because later lags are not bounded.
+    """
+    ptr, _, _, active = bm.needed_pairs(entry, tables, build.has_wave_tx, build.accept_cutoff)
+    late = np.zeros(active.shape, dtype=bool)
+    late[0] = active[0] & (lag - ptr[0] > bm.LAG_LOST)
+    return late
 
 
 def walk_decision(position, descriptor, entry_at, frame, build):
@@ -441,18 +492,23 @@ def walk_decision(position, descriptor, entry_at, frame, build):
     return position, cause, following(position)
 
 
-def predict(block_of, values, flags, triggers, regs, build, gaps):
+def predict(block_of, values, flags, triggers, regs, build, gaps, aims=()):
     """Expected descriptors of a trigger list, with the trigger of each.
 
     block_of(n) gives the Block whose active banks trigger n captures. A group
     yields one descriptor at its last member, COMPOUND when a member was
     dropped or stood in by a token, and a token counts as the member whose
     entry it was decided on.
+
+    A trigger in aims is a line fired into a backlog. Its needed pairs at the
+    first output sample are overwritten when even the fastest front allowed
+    takes that sample more than LAG_LOST samples after it arrived.
     """
     position = regs.walk_pos
     out = []
     decisions = []
     group = None
+    front_low = None
 
     def close(cause, trigger):
         out.append(Expected(trigger, 3, cause, members=group["member"] + 1,
@@ -466,6 +522,23 @@ def predict(block_of, values, flags, triggers, regs, build, gaps):
         entry = entry_at(index)
         decisions.append(dict(index=index, cause=cause, length=entry.length,
                               line=cause == bm.DROP_NONE))
+
+        # Fastest front: setup from the cycle after the trigger, one sample a
+        # cycle after the last line. Storm triggers may be BUSY and tokens
+        # take one beat, so both are left out of the bound.
+        late = None
+        if cause == bm.DROP_NONE and not trig.get("storm"):
+            first = trig["sample"] + 1 + bm.SETUP_MIN
+            if front_low is not None:
+                first = max(first, front_low + 1)
+            if number in aims:
+                late = overrun_late(entry, block.tables(), build, first - trig["sample"])
+                if not late[0].any():
+                    raise RuntimeError(f"trigger {number}: aimed overrun not certain, "
+                                       f"first sample at {first - trig['sample']} after it")
+            front_low = first + max(entry.length, 1) - 1
+        elif number in aims:
+            raise RuntimeError(f"trigger {number}: aimed overrun on a {cause} decision")
         size = entry.comp_members_minus_one + 1
         member_entry = not entry.tap and size > 1 and build.has_compound
         fits = (group is not None and member_entry and size == group["size"]
@@ -488,7 +561,7 @@ def predict(block_of, values, flags, triggers, regs, build, gaps):
             out.append(Expected(number, 3, cause, index=index))
             continue
 
-        result = line_outcome(values, flags, trig["sample"], entry, block.tables(), build)
+        result = line_outcome(values, flags, trig["sample"], entry, block.tables(), build, late)
         own = result.cause
         if own != bm.DROP_NONE and not entry.tap and not member_entry:
             # Words of the line before its cause that already pass the slot end
@@ -535,9 +608,11 @@ def predict(block_of, values, flags, triggers, regs, build, gaps):
                                 lanes_per_sample=beams, samples=len(lanes) // beams,
                                 overrange=result.overrange))
 
+    # The DMA writes its own drop of a group's closing line as COMPOUND
     for d in out:
         if d.state == 2 and 4 * len(d.lanes) > regs.slot_stride:
-            d.state, d.cause, d.lanes, d.samples = 3, bm.DROP_OVERFLOW, [], 0
+            cause = bm.DROP_COMPOUND if d.grouped else bm.DROP_OVERFLOW
+            d.state, d.cause, d.lanes, d.samples = 3, cause, [], 0
     return out, decisions
 
 
@@ -682,6 +757,7 @@ class Phase:
 
     def __init__(self, rng, probe_kind, options, build, seed):
         self.rng = rng
+        self.seed = seed
         self.build = build
         self.options = options
         self.probe = draw_probe(rng, probe_kind)
@@ -695,11 +771,17 @@ class Phase:
         self.front_end = []
         self.starts = []
         self.gaps = set()
+        self.overrun = None
+        self.aims = set()
+        # Overrun draws take a stream of their own and shift no other draw directly
+        self.aim_rng = np.random.default_rng([seed, options.get("phase", 0), 4])
 
     # Registers, tables and frame
     def program(self):
         rng = self.rng
         self.specs = draw_frame(rng, self.probe, self.tables[1], self.options)
+        if self.options.get("overrun"):
+            self.overrun = self.aim_overrun()
         entries = [s.entry for s in self.specs]
         dead = np.zeros(bm.CHANNELS, dtype=bool)
         if rng.random() < 0.5:
@@ -738,6 +820,43 @@ class Phase:
             dead_elements=int(self.tables[1].dead.sum()), slots=slots, stride=stride,
             slot_end=self.slot_end)
 
+    # Ring overrun of one line in the first frame
+    def aim_overrun(self):
+        """Two lines in a row, the second fired into the first one's backlog.
+
+        A line alone is preferred as the second. The first is lengthened, if
+        it stands alone, so that at the fastest front allowed the second
+        line's first output sample comes more than LAG_LOST plus a margin
+        after its newest needed sample arrived.
+        """
+        rng = self.aim_rng
+        tables = self.tables[1]
+        interval = int(rng.integers(*OVERRUN_GAP))
+        alone, grouped = [], []
+        for lead in range(len(self.specs) - 1):
+            first, second = self.specs[lead], self.specs[lead + 1]
+            if first.config_error or second.config_error or first.kind not in \
+                    ("beam", "tap", "group") or second.kind not in ("beam", "tap", "group"):
+                continue
+            reach = first_reach(second.entry, tables, self.build)
+            if reach is None:
+                continue
+            # Group members share their length, so only a line alone is lengthened
+            shortest = bm.LAG_LOST + OVERRUN_MARGIN + reach + interval - bm.SETUP_MIN
+            if first.kind == "group" and first.entry.length < shortest:
+                continue
+            (grouped if second.kind == "group" else alone).append((lead, shortest))
+        candidates = alone or grouped
+        if not candidates:
+            self.summary["overrun"] = None
+            return None
+        lead, shortest = candidates[int(rng.integers(0, len(candidates)))]
+        entry = self.specs[lead].entry
+        if self.specs[lead].kind != "group":
+            entry.length = max(entry.length, shortest + int(rng.integers(0, 1500)))
+        self.summary["overrun"] = dict(lead=lead, interval=interval, lead_length=entry.length)
+        return dict(lead=lead, victim=lead + 1, interval=interval)
+
     # Trigger times
     def schedule(self, frames, first_sample):
         rng = self.rng
@@ -760,6 +879,22 @@ class Phase:
         gap_at = int(len(order) * 0.3)
         previous = None
         starts = []
+
+        # The aimed pair in the first frame must be decided as two lines, so
+        # foreign descriptors and forced pauses move off it
+        aim = self.overrun
+        armed = -10
+        if aim is not None:
+            victim = aim["victim"]
+            free = [n for n in range(victim + 1, len(order)) if n not in foreign]
+            for moved in sorted(foreign & {victim - 1, victim}):
+                foreign = (foreign - {moved}) | {free.pop(0)}
+            if quiet_at == victim:
+                quiet_at += 1
+            if gap_at == victim:
+                gap_at += 1
+            armed = victim - 2
+
         for number, index in enumerate(order):
             if number in skip:
                 continue
@@ -787,11 +922,23 @@ class Phase:
                 # leave storms time to drain
                 first_ptr, _, _ = spans[index]
                 lag_free = front_free - RING_SAMPLES + RING_MARGIN - first_ptr
+                drawn = interval
                 interval = max(interval, lag_free - prev_time)
                 rejectable = spec.kind == "storm" or (spec.kind == "group_storm"
                                                       and not last_member)
                 if not rejectable and len(starts) >= 3:
                     interval = max(interval, starts[-3] - prev_time)
+
+                # The lead of an aimed pair fires on an idle front, so the
+                # firing queue is free when the aimed line goes into its backlog
+                if number == armed + 1:
+                    interval = max(interval, max(self.front_end) - prev_time)
+                if number == armed + 2 and (len(starts) < 3
+                                            or starts[-3] <= prev_time + aim["interval"]):
+                    if drawn < legal:
+                        early_budget += 1
+                    interval = aim["interval"]
+                    self.aims.add(len(self.triggers))
                 if prev_spec.kind in ("storm", "group_storm") and not rejectable:
                     interval = max(interval, 600 * 16)
                 if number in (quiet_at, gap_at):
@@ -803,6 +950,8 @@ class Phase:
             self.starts.append(start)
             front_free = max(start + max(entry.length, 1), time + last_ptr + 24)
             self.front_end.append(front_free)
+            if len(self.triggers) in self.aims:
+                self.summary["overrun"]["trigger"] = len(self.triggers)
             last_member = entry.comp_member == entry.comp_members_minus_one
             self.triggers.append(dict(sample=time, desc=descriptor, entry=index,
                                       storm=spec.kind == "storm" or
@@ -901,8 +1050,9 @@ class Phase:
         # Loads go out after the first trigger, the swaps in long intervals after them
         start = triggers[0]["sample"] + 50
         ready = start + APB_SPACING * len(writes) * 2 + 4000
+        after = max(self.aims, default=0)
         candidates = [n for n in range(1, len(triggers))
-                      if triggers[n - 1]["sample"] > ready
+                      if triggers[n - 1]["sample"] > ready and n > after
                       and triggers[n]["sample"] - triggers[n - 1]["sample"] > 1200
                       and not triggers[n]["storm"] and not triggers[n - 1]["storm"]]
         if not candidates:
@@ -1029,7 +1179,7 @@ class Phase:
                                         self.regs.lane_map)
         self.expected, self.decisions = predict(
             lambda n: self.block_for(banks[n]), values, flags, self.triggers, self.regs,
-            self.build, self.gaps)
+            self.build, self.gaps, self.aims)
         self.banks = banks
 
     # Cover points of one trigger's draw
@@ -1135,14 +1285,13 @@ def draw_axi(rng, phase, stress, latency=None):
         latency = int(rng.integers(65, 120))
     axi = dict(latency=latency, jitter=int(rng.integers(0, 9)),
                ready_low=int(rng.choice([0, 10, 30, 50])), stress=int(stress), errors=[])
-    lines = [d for d in phase.expected if d.state == 2]
+    # Storm lines may be rejected as BUSY, so errors aim at other lines. The
+    # response alternates over kinds and phases, so each seed aims both.
+    lines = [d for d in phase.expected if d.state == 2 and not phase.triggers[d.trigger]["storm"]]
     if lines:
-        for kind in ("data", "open", "final"):
+        for order, kind in enumerate(("data", "open", "final")):
             d = lines[int(rng.integers(0, len(lines)))]
-            trig = phase.triggers[d.trigger]
-            if trig["storm"]:
-                continue
-            resp = int(rng.choice([2, 3]))
+            resp = 2 + (phase.seed + phase.options.get("phase", 0) + order) % 2
             axi["errors"].append((kind, d.trigger, 0 if kind != "data" else
                                   int(rng.integers(0, max(1, 4 * len(d.lanes) // 256 + 1))),
                                   resp))
@@ -1161,7 +1310,7 @@ def generate(seed, out, build=None):
                        big_group=number == 0, storms=1 if number == 0 else 0, missed=number == 1,
                        group_storm=number == 1,
                        foreign=2, early=3, overrange=2, gaps=1, slot_end=bool(rng.random() < 0.3),
-                       desc_base=int(rng.integers(0, 251)))
+                       desc_base=int(rng.integers(0, 251)), overrun=True, phase=number)
         phase = Phase(rng, kind, options, build, seed)
         phase.program()
         phase.schedule(2, 1000)

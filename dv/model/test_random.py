@@ -34,7 +34,7 @@ def short_entry(rng, probe, tables, **fields):
     return entry
 
 
-def scan_of(entries, triggers, tables, gaps=()):
+def scan_of(entries, triggers, tables, gaps=(), aims=()):
     """Expected descriptors of a small scan on zero ADC data."""
     writes = bm.table_writes(tables, 1)
     for index, entry in enumerate(entries):
@@ -48,7 +48,7 @@ def scan_of(entries, triggers, tables, gaps=()):
     values, flags, _ = bm.condition(codes, flags, 0, True)
     trigs = [dict(sample=t, desc=d) for t, d in triggers]
     return mr.predict(lambda n: block, values, flags, trigs, block.registers, bm.Build(),
-                      set(gaps))
+                      set(gaps), set(aims))
 
 
 # ----------------------------------------------------------------------------
@@ -187,3 +187,102 @@ def test_slot_end_turns_a_long_line_into_overflow(small):
     out, _ = mr.predict(lambda n: block, values, flags, [dict(sample=0, desc=5)],
                         block.registers, bm.Build(), set())
     assert (out[0].state, out[0].cause) == (3, bm.DROP_OVERFLOW)
+
+
+# ----------------------------------------------------------------------------
+# Ring overruns
+# ----------------------------------------------------------------------------
+
+def overrun_pair(rng, probe, tables, lead_length):
+    lead = short_entry(rng, probe, tables, tx_desc=5, length=lead_length)
+    victim = short_entry(rng, probe, tables, tx_desc=6, length=64)
+    after = short_entry(rng, probe, tables, tx_desc=7, length=64)
+    return [lead, victim, after]
+
+
+def test_line_fired_into_a_long_backlog_is_an_overrun_drop(small):
+    rng, probe, tables = small
+    entries = overrun_pair(rng, probe, tables, 3000)
+    reach = mr.first_reach(entries[1], tables, bm.Build())
+    assert reach is not None
+    triggers = [(0, 5), (100, 6), (9000, 7)]
+    out, _ = scan_of(entries, triggers, tables, aims=[1])
+    assert [(d.trigger, d.state, d.cause) for d in out] == [
+        (0, 2, bm.DROP_NONE), (1, 3, bm.DROP_OVERRUN), (2, 2, bm.DROP_NONE)]
+    alone, _ = scan_of(entries, triggers, tables)
+    assert alone[2].lanes == out[2].lanes
+
+
+def test_aimed_overrun_that_the_bound_leaves_open_stops_the_draw(small):
+    rng, probe, tables = small
+    entries = overrun_pair(rng, probe, tables, 3000)
+    ptr, _, _, active = bm.needed_pairs(entries[1], tables)
+    nearest = int(ptr[0][active[0]].min())
+    # Fastest first sample of the victim: lead trigger, setup, lead length
+    interval = bm.SETUP_MIN + 1 + 3000 - nearest - bm.LAG_LOST
+    with pytest.raises(RuntimeError, match="not certain"):
+        scan_of(entries, [(0, 5), (interval, 6), (9000, 7)], tables, aims=[1])
+    out, _ = scan_of(entries, [(0, 5), (interval - 1, 6), (9000, 7)], tables, aims=[1])
+    assert out[1].cause == bm.DROP_OVERRUN
+
+
+def test_aim_on_a_token_stops_the_draw(small):
+    rng, probe, tables = small
+    entries = overrun_pair(rng, probe, tables, 3000)
+    with pytest.raises(RuntimeError, match="decision"):
+        scan_of(entries, [(0, 5), (100, 99), (9000, 7)], tables, aims=[1])
+
+
+@pytest.mark.parametrize("seed", [1, 7])
+def test_each_phase_aims_one_overrun_and_drains_after_it(seed, tmp_path):
+    summary, phases = mr.generate(seed, str(tmp_path))
+    for phase in phases:
+        assert len(phase.aims) == 1
+        victim = min(phase.aims)
+        outcome = [d for d in phase.expected if d.trigger == victim
+                   or (d.grouped and d.trigger - d.members < victim <= d.trigger)]
+        assert len(outcome) == 1 and outcome[0].state == 3
+        expected = bm.DROP_COMPOUND if outcome[0].grouped else bm.DROP_OVERRUN
+        assert outcome[0].cause == expected
+        assert phase.triggers[victim - 1]["sample"] < phase.triggers[victim]["sample"]
+
+        # The line after the victim waits until its backlog fits the ring again
+        if victim + 1 < len(phase.triggers):
+            following = phase.triggers[victim + 1]
+            spec = phase.specs[following["entry"]]
+            first, _, _ = mr.pointer_span(spec.entry, phase.tables[1], phase.build)
+            lag = phase.front_end[victim] - following["sample"] - first
+            assert lag <= mr.RING_SAMPLES - mr.RING_MARGIN
+
+
+def test_delay_fault_wins_over_an_earlier_overrun(small):
+    rng, probe, tables = small
+    steep = short_entry(rng, probe, tables, tx_desc=5, depth_step=0x3800, length=600,
+                        f_number=8)
+    values = np.zeros((64, 5000), np.int64)
+    flags = np.zeros((64, 5000), bool)
+    _, _, _, active = bm.needed_pairs(steep, tables)
+    late = np.zeros(active.shape, dtype=bool)
+    late[0] = active[0]
+    result = mr.line_outcome(values, flags, 0, steep, tables, bm.Build(), late)
+    assert result.cause == bm.DROP_DELAY and result.cause_sample > 0
+    plain = short_entry(rng, probe, tables, tx_desc=5, length=600, f_number=8)
+    assert mr.line_outcome(values, flags, 0, plain, tables, bm.Build(),
+                           late).cause == bm.DROP_OVERRUN
+    assert mr.first_reach(steep, tables, bm.Build()) is None
+
+
+def test_slot_end_of_a_group_is_a_compound_drop(small):
+    rng, probe, tables = small
+    entries = group(rng, probe, tables, 2, 10)
+    writes = bm.table_writes(tables, 1)
+    for index, entry in enumerate(entries):
+        writes += bm.line_writes(entry, 1, index)
+    regs = bm.Registers(frame_length=2, slot_stride=16, slot_count=2)
+    block = bm.program(bm.register_writes(regs) + writes + [(bm.REG_SWAP, 0xF)])
+    codes = np.zeros((bm.CHANNELS, 3000), dtype=np.int64)
+    values, flags, _ = bm.condition(codes, codes.astype(bool), 0, True)
+    out, _ = mr.predict(lambda n: block, values, flags,
+                        [dict(sample=0, desc=10), dict(sample=400, desc=11)],
+                        block.registers, bm.Build(), set())
+    assert [(d.trigger, d.state, d.cause) for d in out] == [(1, 3, bm.DROP_COMPOUND)]
