@@ -27,6 +27,7 @@ RING_SAMPLES   = 2048
 RING_MARGIN    = 400          # samples of the ring kept free of backlog
 OVERRUN_MARGIN = 64           # samples past the lost bound at an aimed first sample
 OVERRUN_GAP    = (16, 400)    # trigger interval before an aimed line, cycles
+EDGE_SPREAD    = 112          # samples below the lost bound at an edge line's first sample
 MIN_INTERVAL   = 144          # firing interval floor, cycles
 SWITCH         = 16           # line switch allowance, cycles
 SETUP          = 140          # trigger to first output sample, cycles
@@ -459,6 +460,20 @@ def first_reach(entry, tables, build):
     return int(ptr[0][needed].max())
 
 
+def fastest_end(entry, tables, build):
+    """Fewest cycles from a trigger on an idle front to the line's last beat.
+
+    Setup starts in the cycle after the trigger, and no sample is taken
+    before the newest sample its needed pairs read has arrived.
+    """
+    ptr, _, _, active = bm.needed_pairs(entry, tables, build.has_wave_tx, build.accept_cutoff)
+    count = ptr.shape[0]
+    beats = np.arange(count)
+    newest = np.where(active, ptr, -1).max(axis=(1, 2))
+    data = np.maximum.accumulate(newest - beats) + beats
+    return int(np.maximum(1 + bm.SETUP_MIN + beats, data + 1)[-1])
+
+
 def overrun_late(entry, tables, build, lag):
     """Needed pairs surely overwritten at the first output sample.
 
@@ -773,6 +788,7 @@ class Phase:
         self.gaps = set()
         self.overrun = None
         self.aims = set()
+        self.edges = set()
         # Overrun draws take a stream of their own and shift no other draw directly
         self.aim_rng = np.random.default_rng([seed, options.get("phase", 0), 4])
 
@@ -855,7 +871,8 @@ class Phase:
         if self.specs[lead].kind != "group":
             entry.length = max(entry.length, shortest + int(rng.integers(0, 1500)))
         self.summary["overrun"] = dict(lead=lead, interval=interval, lead_length=entry.length)
-        return dict(lead=lead, victim=lead + 1, interval=interval)
+        reach = shortest - (bm.LAG_LOST + OVERRUN_MARGIN + interval - bm.SETUP_MIN)
+        return dict(lead=lead, victim=lead + 1, interval=interval, reach=reach)
 
     # Trigger times
     def schedule(self, frames, first_sample):
@@ -881,19 +898,28 @@ class Phase:
         starts = []
 
         # The aimed pair in the first frame must be decided as two lines, so
-        # foreign descriptors and forced pauses move off it
+        # foreign descriptors and forced pauses move off it. With the edge
+        # option the pair fires again in the second frame, at the edge of
+        # the lost bound.
         aim = self.overrun
         armed = -10
+        edge = -10
         if aim is not None:
-            victim = aim["victim"]
-            free = [n for n in range(victim + 1, len(order)) if n not in foreign]
-            for moved in sorted(foreign & {victim - 1, victim}):
-                foreign = (foreign - {moved}) | {free.pop(0)}
-            if quiet_at == victim:
-                quiet_at += 1
-            if gap_at == victim:
-                gap_at += 1
-            armed = victim - 2
+            victims = [aim["victim"]]
+            if self.options.get("edge") and frames > 1 and \
+                    not any(s <= len(specs) + aim["victim"] for s in skip):
+                victims.append(len(specs) + aim["victim"])
+                edge = victims[1] - 2
+            for victim in victims:
+                free = [n for n in range(victim + 1, len(order))
+                        if n not in foreign and n - 1 not in victims and n not in victims]
+                for moved in sorted(foreign & {victim - 1, victim}):
+                    foreign = (foreign - {moved}) | {free.pop(0)}
+                if quiet_at == victim:
+                    quiet_at += 1
+                if gap_at == victim:
+                    gap_at += 1
+            armed = victims[0] - 2
 
         for number, index in enumerate(order):
             if number in skip:
@@ -931,7 +957,7 @@ class Phase:
 
                 # The lead of an aimed pair fires on an idle front, so the
                 # firing queue is free when the aimed line goes into its backlog
-                if number == armed + 1:
+                if number in (armed + 1, edge + 1):
                     interval = max(interval, max(self.front_end) - prev_time)
                 if number == armed + 2 and (len(starts) < 3
                                             or starts[-3] <= prev_time + aim["interval"]):
@@ -939,6 +965,19 @@ class Phase:
                         early_budget += 1
                     interval = aim["interval"]
                     self.aims.add(len(self.triggers))
+
+                # At the edge the fastest front takes the first sample of the
+                # newest needed pair up to EDGE_SPREAD samples short of the
+                # lost bound, so the outcome is left to the block's timing
+                if number == edge + 2:
+                    lead = specs[order[number - 1]].entry
+                    lag = bm.LAG_LOST - int(self.aim_rng.integers(0, EDGE_SPREAD + 1))
+                    gap = fastest_end(lead, tables, self.build) + 1 - aim["reach"] - lag
+                    if len(starts) < 3 or starts[-3] <= prev_time + gap:
+                        if drawn < legal:
+                            early_budget += 1
+                        interval = gap
+                        self.edges.add(len(self.triggers))
                 if prev_spec.kind in ("storm", "group_storm") and not rejectable:
                     interval = max(interval, 600 * 16)
                 if number in (quiet_at, gap_at):
@@ -952,6 +991,8 @@ class Phase:
             self.front_end.append(front_free)
             if len(self.triggers) in self.aims:
                 self.summary["overrun"]["trigger"] = len(self.triggers)
+            if len(self.triggers) in self.edges:
+                self.summary["overrun"]["edge"] = len(self.triggers)
             last_member = entry.comp_member == entry.comp_members_minus_one
             self.triggers.append(dict(sample=time, desc=descriptor, entry=index,
                                       storm=spec.kind == "storm" or
@@ -1190,6 +1231,8 @@ class Phase:
         names = []
         if not d["line"]:
             return names
+        if number in self.edges:
+            names.append("overrun_edge")
         if entry.tap:
             names.append("tap_line")
             for slot, channel in enumerate(entry.tap_channels):
@@ -1251,6 +1294,9 @@ class Phase:
             for number, trig in enumerate(self.triggers):
                 for name in self.draws(number):
                     handle.write(f"C {number} {name}\n")
+        with open(os.path.join(folder, "overrun.txt"), "w") as handle:
+            for number in sorted(self.edges):
+                handle.write(f"O {number}\n")
         with open(os.path.join(folder, "axi.txt"), "w") as handle:
             for key, value in axi.items():
                 if key != "errors":
@@ -1310,7 +1356,8 @@ def generate(seed, out, build=None):
                        big_group=number == 0, storms=1 if number == 0 else 0, missed=number == 1,
                        group_storm=number == 1,
                        foreign=2, early=3, overrange=2, gaps=1, slot_end=bool(rng.random() < 0.3),
-                       desc_base=int(rng.integers(0, 251)), overrun=True, phase=number)
+                       desc_base=int(rng.integers(0, 251)), overrun=True, edge=number == 1,
+                       phase=number)
         phase = Phase(rng, kind, options, build, seed)
         phase.program()
         phase.schedule(2, 1000)

@@ -236,6 +236,9 @@ def test_aim_on_a_token_stops_the_draw(small):
 @pytest.mark.parametrize("seed", [1, 7])
 def test_each_phase_aims_one_overrun_and_drains_after_it(seed, tmp_path):
     summary, phases = mr.generate(seed, str(tmp_path))
+    assert len(phases[0].edges) == 0
+    assert sum(len(phase.edges) for phase in phases) == (tmp_path / "phase1" / "overrun.txt") \
+        .read_text().count("O ")
     for phase in phases:
         assert len(phase.aims) == 1
         victim = min(phase.aims)
@@ -245,6 +248,15 @@ def test_each_phase_aims_one_overrun_and_drains_after_it(seed, tmp_path):
         expected = bm.DROP_COMPOUND if outcome[0].grouped else bm.DROP_OVERRUN
         assert outcome[0].cause == expected
         assert phase.triggers[victim - 1]["sample"] < phase.triggers[victim]["sample"]
+
+        # An edge line fires after the same lead in the second frame
+        for edge in phase.edges:
+            lead = phase.specs[phase.triggers[edge - 1]["entry"]].entry
+            fastest = mr.fastest_end(lead, phase.tables[1], phase.build) + 1
+            interval = phase.triggers[edge]["sample"] - phase.triggers[edge - 1]["sample"]
+            lag = fastest - interval - phase.overrun["reach"]
+            assert bm.LAG_LOST - mr.EDGE_SPREAD <= lag <= bm.LAG_LOST
+            assert phase.triggers[edge]["entry"] == phase.overrun["victim"]
 
         # The line after the victim waits until its backlog fits the ring again
         if victim + 1 < len(phase.triggers):

@@ -621,6 +621,11 @@ module mbf_scoreboard
   model_line_t          model_lines               [               $];
   bit                   bus_stress = 1'b0;
 
+  // Triggers fired at the edge of a ring overrun, and how they came out
+  bit                   overrun_edge              [int];
+  int                   edge_lines = 0;
+  int                   edge_overruns = 0;
+
   // Outcome counts of the last check, for the cover points
   int                   seen_causes               [int];
   int                   busy_runs = 0;
@@ -725,6 +730,8 @@ module mbf_scoreboard
     group_sizes.delete();
     decimations.delete();
     busy_runs = 0;
+    edge_lines = 0;
+    edge_overruns = 0;
     desc_errors = 0;
     axi_marked = 0;
     early_lines = 0;
@@ -890,6 +897,13 @@ module mbf_scoreboard
       if (record.open_error && record.beats != 0) begin
         fail($sformatf("line %0d: data after an in-progress descriptor error", n));
       end
+      if (overrun_allowed(want)) begin
+        edge_lines++;
+        if (record.desc.state == DESC_DROPPED && want.state == DESC_COMPLETE &&
+            record.desc.cause == (want.grouped ? DROP_COMPOUND : DROP_OVERRUN)) begin
+          edge_overruns++;
+        end
+      end
       if (!outcome_allowed(record, want)) begin
         fail($sformatf(
              "line %0d (trigger %0d): %s, model %s %s%s",
@@ -1002,11 +1016,26 @@ module mbf_scoreboard
     bit          axi = record.open_error || record.data_error;
     drop_cause_e axi_cause = want.grouped ? DROP_COMPOUND : DROP_AXI;
     drop_cause_e full_cause = want.grouped ? DROP_COMPOUND : DROP_OVERFLOW;
+    drop_cause_e ring_cause = want.grouped ? DROP_COMPOUND : DROP_OVERRUN;
     if (record.desc.state == DESC_COMPLETE) return want.state == DESC_COMPLETE && !axi;
     if (record.desc.state != DESC_DROPPED) return 1'b0;
     if (axi && record.desc.cause == axi_cause) return 1'b1;
     if (bus_stress && want.state == DESC_COMPLETE && record.desc.cause == full_cause) return 1'b1;
+    if (overrun_allowed(want) && record.desc.cause == ring_cause) return 1'b1;
     return want.state == DESC_DROPPED && record.desc.cause == want.cause;
+  endfunction
+
+  // A line fired at the edge of a ring overrun may come out as the model
+  // gives it or as an OVERRUN drop, because the model cannot time the front
+  // to the sample. DELAY is reported ahead of OVERRUN, so it stays.
+  function automatic bit overrun_allowed(model_line_t want);
+    drop_cause_e ring_cause = want.grouped ? DROP_COMPOUND : DROP_OVERRUN;
+    int          first = want.grouped ? want.trigger - want.members + 1 : want.trigger;
+    bit          at_edge = 1'b0;
+    for (int t = first; t <= want.trigger; t++) if (overrun_edge.exists(t)) at_edge = 1'b1;
+    if (!at_edge) return 1'b0;
+    if (want.state == DESC_COMPLETE) return 1'b1;
+    return want.cause == ring_cause || want.cause == DROP_WINDOW || want.cause == DROP_ADC;
   endfunction
 
   // Order, slot and whole-descriptor rules of one record

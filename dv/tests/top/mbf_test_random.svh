@@ -288,6 +288,7 @@ task automatic run_random_phase(string folder);
   u_axi.shift_aims(random_base + random_ts_offset);
   u_scoreboard.load_model({folder, "/expect.txt"});
   read_covers({folder, "/covers.txt"});
+  read_overrun_edges({folder, "/overrun.txt"});
 
   // Bus events at their samples
   while (next < random_events.size()) begin
@@ -362,6 +363,16 @@ task automatic run_random_phase(string folder);
   if (irq != (count != 0)) tb_error($sformatf("IRQ %0b with IRQ_PENDING 0x%08h", irq, count));
 endtask
 
+// Triggers fired at the edge of a ring overrun
+task automatic read_overrun_edges(string name);
+  int handle = $fopen(name, "r");
+  int trigger;
+  u_scoreboard.overrun_edge.delete();
+  if (handle == 0) test_fail($sformatf("cannot open %s", name));
+  while ($fscanf(handle, " O %d", trigger) == 1) u_scoreboard.overrun_edge[trigger] = 1'b1;
+  $fclose(handle);
+endtask
+
 // Draws of each trigger, reported once the check has reached the trigger
 string random_draws[int][$];
 
@@ -385,6 +396,8 @@ function automatic void report_scan(string folder);
            u_scoreboard.busy_runs);
   $display("RANDOM: %0d APB accesses checked (%0d refused), %0d aimed AXI errors hit",
            random_apb_checked, random_apb_refused, u_axi.aimed_hits);
+  $display("RANDOM: %0d lines at the edge of a ring overrun, %0d of them OVERRUN drops",
+           u_scoreboard.edge_lines, u_scoreboard.edge_overruns);
   foreach (u_scoreboard.seen_causes[c]) begin
     drop_cause_e cause = drop_cause_e'(c);
     string       name = cause.name();
