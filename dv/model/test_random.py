@@ -271,16 +271,21 @@ def test_delay_fault_wins_over_an_earlier_overrun(small):
     rng, probe, tables = small
     steep = short_entry(rng, probe, tables, tx_desc=5, depth_step=0x3800, length=600,
                         f_number=8)
+    plain = short_entry(rng, probe, tables, tx_desc=5, length=600, f_number=8)
     values = np.zeros((64, 5000), np.int64)
     flags = np.zeros((64, 5000), bool)
-    _, _, _, active = bm.needed_pairs(steep, tables)
-    late = np.zeros(active.shape, dtype=bool)
-    late[0] = active[0]
-    result = mr.line_outcome(values, flags, 0, steep, tables, bm.Build(), late)
+
+    def first_lost(entry):
+        _, _, _, active = bm.needed_pairs(entry, tables)
+        assert active[0].any()
+        late = np.zeros(active.shape, dtype=bool)
+        late[0] = active[0]
+        return late
+
+    result = mr.line_outcome(values, flags, 0, steep, tables, bm.Build(), first_lost(steep))
     assert result.cause == bm.DROP_DELAY and result.cause_sample > 0
-    plain = short_entry(rng, probe, tables, tx_desc=5, length=600, f_number=8)
-    assert mr.line_outcome(values, flags, 0, plain, tables, bm.Build(),
-                           late).cause == bm.DROP_OVERRUN
+    result = mr.line_outcome(values, flags, 0, plain, tables, bm.Build(), first_lost(plain))
+    assert (result.cause, result.cause_sample) == (bm.DROP_OVERRUN, 0)
     assert mr.first_reach(steep, tables, bm.Build()) is None
 
 
