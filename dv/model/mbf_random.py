@@ -25,6 +25,9 @@ RING_BASE      = 0x10000000
 DESC_BASE      = 0x0F000000
 RING_SAMPLES   = 2048
 RING_MARGIN    = 400          # samples of the ring kept free of backlog
+OVERRUN_MARGIN = 64           # samples past the lost bound at an aimed first sample
+OVERRUN_GAP    = (16, 400)    # trigger interval before an aimed line, cycles
+EDGE_SPREAD    = 112          # samples below the lost bound at an edge line's first sample
 MIN_INTERVAL   = 144          # firing interval floor, cycles
 SWITCH         = 16           # line switch allowance, cycles
 SETUP          = 140          # trigger to first output sample, cycles
@@ -414,10 +417,73 @@ class Expected:
     grouped: bool = False
 
 
-def line_outcome(values, flags, timestamp, entry, tables, build):
-    """Model line of one trigger with the build's options."""
-    return bm.line(values, flags, timestamp, entry, tables, build.has_wave_tx,
-                   build.accept_cutoff)
+def line_outcome(values, flags, timestamp, entry, tables, build, late=None):
+    """Model line of one trigger with the build's options.
+
+    The delay engine reports DELAY one cycle after the first sample that
+    raises it, while the delay buffer reports its cause four cycles after the
+    line's last beat. The line keeps the first cause reported, so DELAY wins
+    over OVERRUN, WINDOW and ADC wherever it occurs in the line.
+    """
+    pairs = bm.needed_pairs(entry, tables, build.has_wave_tx, build.accept_cutoff)
+    result = bm.line(values, flags, timestamp, entry, tables, build.has_wave_tx,
+                     build.accept_cutoff, late, pairs)
+    if not entry.tap:
+        active = pairs[3]
+        outside = (result.frac < bm.FRAC_MIN) | (result.frac > bm.FRAC_MAX)
+        delay = np.nonzero((active & outside).any(axis=(1, 2)))[0]
+        if len(delay):
+            result.cause, result.cause_sample = bm.DROP_DELAY, int(delay[0])
+    return result
+
+
+def first_reach(entry, tables, build):
+    """Highest pointer of the needed pairs at a line's first output sample.
+
+    None when no pair is needed there, when a needed pair there is outside
+    its window, or when the line raises DELAY anywhere, because DELAY is
+    reported ahead of the delay buffer's cause.
+    """
+    try:
+        ptr, frac, _, active = bm.needed_pairs(entry, tables, build.has_wave_tx,
+                                               build.accept_cutoff)
+    except (ValueError, OverflowError):
+        return None
+    needed = active[0]
+    if not needed.any():
+        return None
+    index = ptr[0] - ptr[0].min(axis=1, keepdims=True)
+    outside = (frac < bm.FRAC_MIN) | (frac > bm.FRAC_MAX)
+    if (needed & (index > bm.WINDOW_DEPTH - 1)).any() or \
+            (not entry.tap and (active & outside).any()):
+        return None
+    return int(ptr[0][needed].max())
+
+
+def fastest_end(entry, tables, build):
+    """Fewest cycles from a trigger on an idle front to the line's last beat.
+
+    Setup starts in the cycle after the trigger, and no sample is taken
+    before the newest sample its needed pairs read has arrived.
+    """
+    ptr, _, _, active = bm.needed_pairs(entry, tables, build.has_wave_tx, build.accept_cutoff)
+    count = ptr.shape[0]
+    beats = np.arange(count)
+    newest = np.where(active, ptr, -1).max(axis=(1, 2))
+    data = np.maximum.accumulate(newest - beats) + beats
+    return int(np.maximum(1 + bm.SETUP_MIN + beats, data + 1)[-1])
+
+
+def overrun_late(entry, tables, build, lag):
+    """Needed pairs surely overwritten at the first output sample.
+
+    lag is the lowest front time of the first sample less the trigger. Only
+    the first sample is marked, because later lags are not bounded.
+    """
+    ptr, _, _, active = bm.needed_pairs(entry, tables, build.has_wave_tx, build.accept_cutoff)
+    late = np.zeros(active.shape, dtype=bool)
+    late[0] = active[0] & (lag - ptr[0] > bm.LAG_LOST)
+    return late
 
 
 def walk_decision(position, descriptor, entry_at, frame, build):
@@ -441,18 +507,23 @@ def walk_decision(position, descriptor, entry_at, frame, build):
     return position, cause, following(position)
 
 
-def predict(block_of, values, flags, triggers, regs, build, gaps):
+def predict(block_of, values, flags, triggers, regs, build, gaps, aims=()):
     """Expected descriptors of a trigger list, with the trigger of each.
 
     block_of(n) gives the Block whose active banks trigger n captures. A group
     yields one descriptor at its last member, COMPOUND when a member was
     dropped or stood in by a token, and a token counts as the member whose
     entry it was decided on.
+
+    A trigger in aims is a line fired into a backlog. Its needed pairs at the
+    first output sample are overwritten when even the fastest front allowed
+    takes that sample more than LAG_LOST samples after it arrived.
     """
     position = regs.walk_pos
     out = []
     decisions = []
     group = None
+    front_low = None
 
     def close(cause, trigger):
         out.append(Expected(trigger, 3, cause, members=group["member"] + 1,
@@ -466,6 +537,23 @@ def predict(block_of, values, flags, triggers, regs, build, gaps):
         entry = entry_at(index)
         decisions.append(dict(index=index, cause=cause, length=entry.length,
                               line=cause == bm.DROP_NONE))
+
+        # Fastest front: setup from the cycle after the trigger, one sample a
+        # cycle after the last line. Storm triggers may be BUSY and tokens
+        # take one beat, so both are left out of the bound.
+        late = None
+        if cause == bm.DROP_NONE and not trig.get("storm"):
+            first = trig["sample"] + 1 + bm.SETUP_MIN
+            if front_low is not None:
+                first = max(first, front_low + 1)
+            if number in aims:
+                late = overrun_late(entry, block.tables(), build, first - trig["sample"])
+                if not late[0].any():
+                    raise RuntimeError(f"trigger {number}: aimed overrun not certain, "
+                                       f"first sample at {first - trig['sample']} after it")
+            front_low = first + max(entry.length, 1) - 1
+        elif number in aims:
+            raise RuntimeError(f"trigger {number}: aimed overrun on a {cause} decision")
         size = entry.comp_members_minus_one + 1
         member_entry = not entry.tap and size > 1 and build.has_compound
         fits = (group is not None and member_entry and size == group["size"]
@@ -488,7 +576,7 @@ def predict(block_of, values, flags, triggers, regs, build, gaps):
             out.append(Expected(number, 3, cause, index=index))
             continue
 
-        result = line_outcome(values, flags, trig["sample"], entry, block.tables(), build)
+        result = line_outcome(values, flags, trig["sample"], entry, block.tables(), build, late)
         own = result.cause
         if own != bm.DROP_NONE and not entry.tap and not member_entry:
             # Words of the line before its cause that already pass the slot end
@@ -535,9 +623,11 @@ def predict(block_of, values, flags, triggers, regs, build, gaps):
                                 lanes_per_sample=beams, samples=len(lanes) // beams,
                                 overrange=result.overrange))
 
+    # The DMA writes its own drop of a group's closing line as COMPOUND
     for d in out:
         if d.state == 2 and 4 * len(d.lanes) > regs.slot_stride:
-            d.state, d.cause, d.lanes, d.samples = 3, bm.DROP_OVERFLOW, [], 0
+            cause = bm.DROP_COMPOUND if d.grouped else bm.DROP_OVERFLOW
+            d.state, d.cause, d.lanes, d.samples = 3, cause, [], 0
     return out, decisions
 
 
@@ -682,6 +772,7 @@ class Phase:
 
     def __init__(self, rng, probe_kind, options, build, seed):
         self.rng = rng
+        self.seed = seed
         self.build = build
         self.options = options
         self.probe = draw_probe(rng, probe_kind)
@@ -695,11 +786,18 @@ class Phase:
         self.front_end = []
         self.starts = []
         self.gaps = set()
+        self.overrun = None
+        self.aims = set()
+        self.edges = set()
+        # Overrun draws take a stream of their own and shift no other draw directly
+        self.aim_rng = np.random.default_rng([seed, options.get("phase", 0), 4])
 
     # Registers, tables and frame
     def program(self):
         rng = self.rng
         self.specs = draw_frame(rng, self.probe, self.tables[1], self.options)
+        if self.options.get("overrun"):
+            self.overrun = self.aim_overrun()
         entries = [s.entry for s in self.specs]
         dead = np.zeros(bm.CHANNELS, dtype=bool)
         if rng.random() < 0.5:
@@ -738,6 +836,44 @@ class Phase:
             dead_elements=int(self.tables[1].dead.sum()), slots=slots, stride=stride,
             slot_end=self.slot_end)
 
+    # Ring overrun of one line in the first frame
+    def aim_overrun(self):
+        """Two lines in a row, the second fired into the first one's backlog.
+
+        A line alone is preferred as the second. The first is lengthened, if
+        it stands alone, so that at the fastest front allowed the second
+        line's first output sample comes more than LAG_LOST plus a margin
+        after its newest needed sample arrived.
+        """
+        rng = self.aim_rng
+        tables = self.tables[1]
+        interval = int(rng.integers(*OVERRUN_GAP))
+        alone, grouped = [], []
+        for lead in range(len(self.specs) - 1):
+            first, second = self.specs[lead], self.specs[lead + 1]
+            if first.config_error or second.config_error or first.kind not in \
+                    ("beam", "tap", "group") or second.kind not in ("beam", "tap", "group"):
+                continue
+            reach = first_reach(second.entry, tables, self.build)
+            if reach is None:
+                continue
+            # Group members share their length, so only a line alone is lengthened
+            shortest = bm.LAG_LOST + OVERRUN_MARGIN + reach + interval - bm.SETUP_MIN
+            if first.kind == "group" and first.entry.length < shortest:
+                continue
+            (grouped if second.kind == "group" else alone).append((lead, shortest))
+        candidates = alone or grouped
+        if not candidates:
+            self.summary["overrun"] = None
+            return None
+        lead, shortest = candidates[int(rng.integers(0, len(candidates)))]
+        entry = self.specs[lead].entry
+        if self.specs[lead].kind != "group":
+            entry.length = max(entry.length, shortest + int(rng.integers(0, 1500)))
+        self.summary["overrun"] = dict(lead=lead, interval=interval, lead_length=entry.length)
+        reach = shortest - (bm.LAG_LOST + OVERRUN_MARGIN + interval - bm.SETUP_MIN)
+        return dict(lead=lead, victim=lead + 1, interval=interval, reach=reach)
+
     # Trigger times
     def schedule(self, frames, first_sample):
         rng = self.rng
@@ -760,6 +896,31 @@ class Phase:
         gap_at = int(len(order) * 0.3)
         previous = None
         starts = []
+
+        # The aimed pair in the first frame must be decided as two lines, so
+        # foreign descriptors and forced pauses move off it. With the edge
+        # option the pair fires again in the second frame, at the edge of
+        # the lost bound.
+        aim = self.overrun
+        armed = -10
+        edge = -10
+        if aim is not None:
+            victims = [aim["victim"]]
+            if self.options.get("edge") and frames > 1 and \
+                    not any(s <= len(specs) + aim["victim"] for s in skip):
+                victims.append(len(specs) + aim["victim"])
+                edge = victims[1] - 2
+            for victim in victims:
+                free = [n for n in range(victim + 1, len(order))
+                        if n not in foreign and n - 1 not in victims and n not in victims]
+                for moved in sorted(foreign & {victim - 1, victim}):
+                    foreign = (foreign - {moved}) | {free.pop(0)}
+                if quiet_at == victim:
+                    quiet_at += 1
+                if gap_at == victim:
+                    gap_at += 1
+            armed = victims[0] - 2
+
         for number, index in enumerate(order):
             if number in skip:
                 continue
@@ -787,11 +948,36 @@ class Phase:
                 # leave storms time to drain
                 first_ptr, _, _ = spans[index]
                 lag_free = front_free - RING_SAMPLES + RING_MARGIN - first_ptr
+                drawn = interval
                 interval = max(interval, lag_free - prev_time)
                 rejectable = spec.kind == "storm" or (spec.kind == "group_storm"
                                                       and not last_member)
                 if not rejectable and len(starts) >= 3:
                     interval = max(interval, starts[-3] - prev_time)
+
+                # The lead of an aimed pair fires on an idle front, so the
+                # firing queue is free when the aimed line goes into its backlog
+                if number in (armed + 1, edge + 1):
+                    interval = max(interval, max(self.front_end) - prev_time)
+                if number == armed + 2 and (len(starts) < 3
+                                            or starts[-3] <= prev_time + aim["interval"]):
+                    if drawn < legal:
+                        early_budget += 1
+                    interval = aim["interval"]
+                    self.aims.add(len(self.triggers))
+
+                # At the edge the fastest front takes the first sample of the
+                # newest needed pair up to EDGE_SPREAD samples short of the
+                # lost bound, so the outcome is left to the block's timing
+                if number == edge + 2:
+                    lead = specs[order[number - 1]].entry
+                    lag = bm.LAG_LOST - int(self.aim_rng.integers(0, EDGE_SPREAD + 1))
+                    gap = fastest_end(lead, tables, self.build) + 1 - aim["reach"] - lag
+                    if len(starts) < 3 or starts[-3] <= prev_time + gap:
+                        if drawn < legal:
+                            early_budget += 1
+                        interval = gap
+                        self.edges.add(len(self.triggers))
                 if prev_spec.kind in ("storm", "group_storm") and not rejectable:
                     interval = max(interval, 600 * 16)
                 if number in (quiet_at, gap_at):
@@ -803,6 +989,10 @@ class Phase:
             self.starts.append(start)
             front_free = max(start + max(entry.length, 1), time + last_ptr + 24)
             self.front_end.append(front_free)
+            if len(self.triggers) in self.aims:
+                self.summary["overrun"]["trigger"] = len(self.triggers)
+            if len(self.triggers) in self.edges:
+                self.summary["overrun"]["edge"] = len(self.triggers)
             last_member = entry.comp_member == entry.comp_members_minus_one
             self.triggers.append(dict(sample=time, desc=descriptor, entry=index,
                                       storm=spec.kind == "storm" or
@@ -901,8 +1091,9 @@ class Phase:
         # Loads go out after the first trigger, the swaps in long intervals after them
         start = triggers[0]["sample"] + 50
         ready = start + APB_SPACING * len(writes) * 2 + 4000
+        after = max(self.aims, default=0)
         candidates = [n for n in range(1, len(triggers))
-                      if triggers[n - 1]["sample"] > ready
+                      if triggers[n - 1]["sample"] > ready and n > after
                       and triggers[n]["sample"] - triggers[n - 1]["sample"] > 1200
                       and not triggers[n]["storm"] and not triggers[n - 1]["storm"]]
         if not candidates:
@@ -1029,7 +1220,7 @@ class Phase:
                                         self.regs.lane_map)
         self.expected, self.decisions = predict(
             lambda n: self.block_for(banks[n]), values, flags, self.triggers, self.regs,
-            self.build, self.gaps)
+            self.build, self.gaps, self.aims)
         self.banks = banks
 
     # Cover points of one trigger's draw
@@ -1040,6 +1231,8 @@ class Phase:
         names = []
         if not d["line"]:
             return names
+        if number in self.edges:
+            names.append("overrun_edge")
         if entry.tap:
             names.append("tap_line")
             for slot, channel in enumerate(entry.tap_channels):
@@ -1101,6 +1294,9 @@ class Phase:
             for number, trig in enumerate(self.triggers):
                 for name in self.draws(number):
                     handle.write(f"C {number} {name}\n")
+        with open(os.path.join(folder, "overrun.txt"), "w") as handle:
+            for number in sorted(self.edges):
+                handle.write(f"O {number}\n")
         with open(os.path.join(folder, "axi.txt"), "w") as handle:
             for key, value in axi.items():
                 if key != "errors":
@@ -1135,14 +1331,13 @@ def draw_axi(rng, phase, stress, latency=None):
         latency = int(rng.integers(65, 120))
     axi = dict(latency=latency, jitter=int(rng.integers(0, 9)),
                ready_low=int(rng.choice([0, 10, 30, 50])), stress=int(stress), errors=[])
-    lines = [d for d in phase.expected if d.state == 2]
+    # Storm lines may be rejected as BUSY, so errors aim at other lines. The
+    # response alternates over kinds and phases, so each seed aims both.
+    lines = [d for d in phase.expected if d.state == 2 and not phase.triggers[d.trigger]["storm"]]
     if lines:
-        for kind in ("data", "open", "final"):
+        for order, kind in enumerate(("data", "open", "final")):
             d = lines[int(rng.integers(0, len(lines)))]
-            trig = phase.triggers[d.trigger]
-            if trig["storm"]:
-                continue
-            resp = int(rng.choice([2, 3]))
+            resp = 2 + (phase.seed + phase.options.get("phase", 0) + order) % 2
             axi["errors"].append((kind, d.trigger, 0 if kind != "data" else
                                   int(rng.integers(0, max(1, 4 * len(d.lanes) // 256 + 1))),
                                   resp))
@@ -1161,7 +1356,8 @@ def generate(seed, out, build=None):
                        big_group=number == 0, storms=1 if number == 0 else 0, missed=number == 1,
                        group_storm=number == 1,
                        foreign=2, early=3, overrange=2, gaps=1, slot_end=bool(rng.random() < 0.3),
-                       desc_base=int(rng.integers(0, 251)))
+                       desc_base=int(rng.integers(0, 251)), overrun=True, edge=number == 1,
+                       phase=number)
         phase = Phase(rng, kind, options, build, seed)
         phase.program()
         phase.schedule(2, 1000)
