@@ -7,7 +7,8 @@
 # ----------------------------------------------------------------------------
 # Names and values: top, list, out, sdc, lef, libs (a list) and threads, and
 # optionally defines (a list of NAME=VALUE) and stages (a folder for
-# equivalence checking)
+# equivalence checking). Parameters of the top come from the -G lines of the
+# file list.
 if {[llength $argv] % 2 != 0} {
   error "synth.tcl takes pairs of name and value, got: $argv"
 }
@@ -32,6 +33,7 @@ file delete $out/summary.txt
 proc read_file_list {path} {
   set sources {}
   set includes {}
+  set parameters {}
   set channel [open $path r]
   set words {}
   while {[gets $channel line] >= 0} {
@@ -48,9 +50,12 @@ proc read_file_list {path} {
       if {$word eq "-F"} {
         set nested [file join [file dirname $path] $nested]
       }
-      lassign [read_file_list $nested] more_sources more_includes
+      lassign [read_file_list $nested] more_sources more_includes more_parameters
       lappend sources {*}$more_sources
       lappend includes {*}$more_includes
+      lappend parameters {*}$more_parameters
+    } elseif {[regexp {^-G(\w+=\S+)$} $word -> parameter]} {
+      lappend parameters $parameter
     } elseif {[string match +incdir+* $word]} {
       foreach folder [split [string range $word 8 end] +] {
         if {$folder ne ""} {
@@ -63,10 +68,10 @@ proc read_file_list {path} {
       lappend sources $word
     }
   }
-  return [list $sources $includes]
+  return [list $sources $includes $parameters]
 }
 
-lassign [read_file_list [dict get $option list]] sources includes
+lassign [read_file_list [dict get $option list]] sources includes parameters
 
 # ----------------------------------------------------------------------------
 # Libraries and design
@@ -83,6 +88,9 @@ foreach folder $includes {
 }
 foreach define [dict get $option defines] {
   lappend read_options -define $define
+}
+foreach parameter $parameters {
+  lappend read_options -parameter $parameter
 }
 read_rtl {*}$read_options {*}$sources
 
@@ -141,6 +149,9 @@ foreach line [read_lines $out/timing.rpt] {
 
 set channel [open $out/summary.txt w]
 puts $channel [format "%-16s %s" top $top]
+foreach parameter $parameters {
+  puts $channel [format "%-16s %s" parameter $parameter]
+}
 foreach name {cells registers area} {
   puts $channel [format "%-16s %s" $name [dict get $figures $name]]
 }
