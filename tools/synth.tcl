@@ -7,12 +7,13 @@
 # ----------------------------------------------------------------------------
 # Names and values: top, list, out, sdc, lef, libs (a list) and threads, and
 # optionally defines (a list of NAME=VALUE) and stages (a folder for
-# equivalence checking). Parameters of the top come from the -G lines of the
-# file list.
+# equivalence checking), and keep (a list of modules that stay apart, with the
+# names and ports of the RTL). Parameters of the top come from the -G lines of
+# the file list.
 if {[llength $argv] % 2 != 0} {
   error "synth.tcl takes pairs of name and value, got: $argv"
 }
-set option [dict create threads 1 defines {} stages {}]
+set option [dict create threads 1 defines {} stages {} keep {}]
 foreach {name value} $argv {
   dict set option $name $value
 }
@@ -93,6 +94,9 @@ foreach parameter $parameters {
   lappend read_options -parameter $parameter
 }
 read_rtl {*}$read_options {*}$sources
+if {[dict get $option keep] ne ""} {
+  set_keep_hierarchy -ports {*}[dict get $option keep]
+}
 
 # Registers keep the polarity of the source, so equivalence can pair them
 set_design_rules -same_polarity
