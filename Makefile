@@ -29,7 +29,7 @@ LIST_min     = $(RTL_MIN)
 VERILATOR_LINT = verilator --lint-only -Wall --timescale 1ns/1ps lint/verilator.vlt
 SLANG_LINT     = slang --quiet --timescale 1ns/1ps -Wextra
 
-.PHONY: all ci lint test elab test-python scenes accuracy throughput latency image coverage formal mutants synth synth-unit pnr pnr-unit equiv gate tool-versions clean
+.PHONY: all ci lint test elab test-python scenes accuracy throughput latency image coverage formal mutants synth synth-unit pnr pnr-unit equiv gate gate-build tool-versions clean
 
 all: ci
 
@@ -195,60 +195,102 @@ equiv:
 # ----------------------------------------------------------------------------
 # Gate-level check, outside the per-landing CI
 # ----------------------------------------------------------------------------
-# Synthesis at GATE_CHANNELS, then each test of GATE_TESTS is recorded at the
-# ports of the RTL and replayed into the netlist from unknown values, under
-# Icarus Verilog and under the simulator. Every step runs, and any miss fails.
+# Each build of GATE_BUILDS is synthesized at its channel count, then each
+# test of GATE_TESTS is recorded at the ports of the RTL and of its kept
+# units and replayed into the netlist from unknown values by the simulators
+# of the build. Every step of every build runs, and any miss fails.
 gate:
 	@rm -rf $(GATE_DIR) && mkdir -p $(GATE_DIR)
-	@summary=$(GATE_DIR)/summary.txt; failed=""; \
-	printf '%-28s %s\n' channels $(GATE_CHANNELS) > $$summary; \
+	@failed=""; \
+	for build in $(GATE_BUILDS); do \
+	  $(MAKE) --no-print-directory gate-build GATE_BUILD=$$build || failed="$$failed $$build"; \
+	done; \
+	for build in $(GATE_BUILDS); do \
+	  echo "== $$build"; cat $(GATE_DIR)/$$build/summary.txt 2>/dev/null || echo "no summary"; \
+	done; \
+	test -z "$$failed" || { echo "gate failed:$$failed"; exit 1; }
+
+gate-build:
+	@test -n "$(GATE_LIST_$(GATE_BUILD))" || { echo "gate-build needs GATE_BUILD=<one of $(GATE_BUILDS)>"; exit 1; }
+	@rm -rf $(GATE_BUILD_DIR) && mkdir -p $(GATE_BUILD_DIR)
+	@summary=$(GATE_BUILD_DIR)/summary.txt; failed=""; \
+	printf '%-28s %s\n' list $(GATE_LIST_$(GATE_BUILD)) channels $(GATE_CHANNELS_$(GATE_BUILD)) > $$summary; \
 	start=$$(date +%s); \
 	if $(GATE_SYNTH) && test -s $(GATE_NETLIST); then \
-	  sed -n 's/^\(cells\|registers\) */\1 /p' $(GATE_DIR)/synth/summary.txt | \
+	  sed -n 's/^\(cells\|registers\) */\1 /p' $(GATE_BUILD_DIR)/synth/summary.txt | \
 	    while read name value; do printf '%-28s %s\n' $$name $$value; done >> $$summary; \
 	else \
-	  tail -n 20 $(GATE_DIR)/synth/synth.log; failed="synthesis"; \
+	  tail -n 20 $(GATE_BUILD_DIR)/synth/synth.log; failed="synthesis"; \
 	fi; \
 	printf '%-28s %s\n' synthesis_s $$(( $$(date +%s) - start )) >> $$summary; \
+	if [ -z "$$failed" ]; then \
+	  if $(GATE_OPTION_CHECK); then \
+	    sed 's/^/    /' $(GATE_BUILD_DIR)/synth/options.txt >> $$summary; \
+	  else \
+	    cat $(GATE_BUILD_DIR)/synth/options.txt; failed="options"; \
+	  fi; \
+	fi; \
+	if [ -z "$$failed" ] && [ -n "$(GATE_KEEP)" ]; then \
+	  if $(GATE_UNIT_BENCH); then \
+	    sed 's/^/    /' $(GATE_BUILD_DIR)/synth/units.txt >> $$summary; \
+	  else \
+	    cat $(GATE_BUILD_DIR)/synth/units.txt; failed="unit_benches"; \
+	  fi; \
+	fi; \
 	for test in $(GATE_TESTS); do \
 	  start=$$(date +%s); \
 	  $(call GATE_RECORD,$$test); status=$$?; \
-	  log=$(GATE_DIR)/vectors/$$test/record.log; \
+	  log=$(GATE_BUILD_DIR)/vectors/$$test/record.log; \
 	  if [ $$status -ne 0 ] || ! $(call GATE_JUDGE,$$log,PASS $$test) || \
-	     ! test -s $(GATE_DIR)/vectors/$$test/count.hex; then \
+	     ! test -s $(GATE_BUILD_DIR)/vectors/$$test/count.hex; then \
 	    failed="$$failed record_$$test"; \
 	  fi; \
 	  printf '%-28s %s\n' record_$${test}_s $$(( $$(date +%s) - start )) >> $$summary; \
 	done; \
 	if [ -z "$$failed" ]; then \
-	  start=$$(date +%s); \
-	  if ! { $(GATE_ICARUS_BUILD); }; then \
-	    grep -v ifnone $(GATE_DIR)/icarus/build.log | tail -n 20; failed="$$failed icarus_build"; \
-	  fi; \
-	  printf '%-28s %s\n' icarus_build_s $$(( $$(date +%s) - start )) >> $$summary; \
-	  for test in $(GATE_TESTS); do \
-	    [ -f $(GATE_DIR)/icarus/gate.vvp ] || break; \
-	    start=$$(date +%s); \
-	    $(call GATE_ICARUS_RUN,$$test); status=$$?; \
-	    log=$(GATE_DIR)/icarus/$$test.log; \
-	    if [ $$status -ne 0 ] || ! $(call GATE_JUDGE,$$log,PASS gate-level replay); then \
-	      failed="$$failed icarus_$$test"; \
-	    fi; \
-	    printf '%-28s %s\n' icarus_$${test}_s $$(( $$(date +%s) - start )) >> $$summary; \
-	  done; \
-	  for test in $(GATE_TESTS); do \
-	    start=$$(date +%s); \
-	    $(call GATE_SIM_RUN,$$test); status=$$?; \
-	    log=$(GATE_DIR)/sim/$$test.log; \
-	    if [ $$status -ne 0 ] || ! $(call GATE_JUDGE,$$log,PASS gate-level replay); then \
-	      failed="$$failed sim_$$test"; \
-	    fi; \
-	    printf '%-28s %s\n' sim_$${test}_s $$(( $$(date +%s) - start )) >> $$summary; \
+	  for simulator in $(GATE_SIMULATORS_$(GATE_BUILD)); do \
+	    case $$simulator in \
+	      icarus) \
+	        mkdir -p $(GATE_BUILD_DIR)/icarus; \
+	        for unit in $(GATE_KEEP); do \
+	          if ! { $(call GATE_ICARUS_BUILD,$$unit); }; then \
+	            grep -v ifnone $(GATE_BUILD_DIR)/icarus/$$unit.build.log | tail -n 20; \
+	            failed="$$failed icarus_build_$$unit"; \
+	          fi; \
+	          printf '%-28s %s\n' icarus_build_$$unit "$$($(call GATE_PEAK,$(GATE_BUILD_DIR)/icarus/$$unit.build.log))" >> $$summary; \
+	          for test in $(GATE_TESTS); do \
+	            [ -f $(GATE_BUILD_DIR)/icarus/$$unit.vvp ] || { failed="$$failed icarus_$${unit}_$$test"; continue; }; \
+	            $(call GATE_ICARUS_RUN,$$unit,$$test); status=$$?; \
+	            log=$(GATE_BUILD_DIR)/icarus/$$unit.$$test.log; \
+	            if [ $$status -ne 0 ] || ! $(call GATE_JUDGE,$$log,PASS gate-level replay); then \
+	              failed="$$failed icarus_$${unit}_$$test"; \
+	            fi; \
+	            printf '%-28s %s\n' icarus_$${unit}_$$test "$$($(call GATE_PEAK,$$log))" >> $$summary; \
+	          done; \
+	          rm -f $(GATE_BUILD_DIR)/icarus/$$unit.vvp; \
+	        done; \
+	        [ -n "$(GATE_KEEP)" ] || { echo "no units for Icarus Verilog"; failed="$$failed icarus"; };; \
+	      sim) \
+	        $(GATE_SIM_BUILD); \
+	        for test in $(GATE_TESTS); do \
+	          $(call GATE_SIM_RUN,$$test); status=$$?; \
+	          log=$(GATE_BUILD_DIR)/sim/$$test.log; \
+	          if [ $$status -ne 0 ] || ! $(call GATE_JUDGE,$$log,PASS gate-level replay); then \
+	            failed="$$failed sim_$$test"; \
+	          fi; \
+	          printf '%-28s %s\n' sim_$$test "$$($(call GATE_PEAK,$$log))" >> $$summary; \
+	        done;; \
+	      *) \
+	        echo "unknown simulator $$simulator"; failed="$$failed $$simulator";; \
+	    esac; \
 	  done; \
 	fi; \
-	grep -h '^[0-9]* cycles replayed' $(GATE_DIR)/icarus/*.log $(GATE_DIR)/sim/*.log 2>/dev/null; \
-	cat $$summary; \
-	test -z "$$failed" || { echo "gate failed:$$failed"; exit 1; }
+	for log in $(GATE_BUILD_DIR)/icarus/*.log $(GATE_BUILD_DIR)/sim/*.log; do \
+	  [ -f $$log ] && grep -q 'cycles replayed' $$log || continue; \
+	  line=$$(grep -h '^[0-9]* cycles replayed' $$log) && \
+	    printf '%-28s %s\n' "$$(basename $$(dirname $$log))/$$(basename $$log .log)" "$$line" >> $$summary; \
+	done; \
+	test -z "$$failed" || { echo "gate-build $(GATE_BUILD) failed:$$failed" | tee -a $$summary; exit 1; }
 
 tool-versions:
 	@$(TOOL_VERSIONS)
