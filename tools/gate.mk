@@ -12,7 +12,7 @@
 GATE_BUILDS          ?= min full
 GATE_TESTS           ?= reg_reset one_beam reset_mid
 GATE_TIMEOUT_S       ?= 3600
-GATE_MEMORY_KB       ?= 6000000
+GATE_MEMORY_KB       ?= 8000000
 GATE_DIR              = $(BUILD)/gate
 
 GATE_LIST_full        = $(RTL_FULL)
@@ -90,24 +90,38 @@ GATE_PLUSARGS         = +STIM=$(GATE_BUILD_DIR)/vectors/$(1)/stim.bin           
 # ----------------------------------------------------------------------------
 # Replay under Icarus Verilog
 # ----------------------------------------------------------------------------
-# One compiled unit, one run per test, without specify blocks. The compiler
-# is refused a start without GATE_MEMORY_KB of free memory, and the cap of
-# its address space ends a run that would starve the machine. Each step runs
-# under GNU time, whose report of peak memory ends the log.
+# One compiled unit, one run per test, without specify blocks. The cap of
+# the address space ends a run that would starve the machine, and no unit
+# may need more than GATE_MEMORY_KB. Each step runs under GNU time, whose
+# report of peak memory ends the log.
 GATE_TIME             = /usr/bin/time -v
 GATE_MEMORY_FREE      = awk '/^MemAvailable:/ {print $$2}' /proc/meminfo
-# $(call GATE_ICARUS_BUILD,module) and $(call GATE_ICARUS_RUN,module,test)
-GATE_ICARUS_BUILD     = { free_kb=$$($(GATE_MEMORY_FREE));                          \
-                          [ $$free_kb -ge $(GATE_MEMORY_KB) ] ||                    \
-                          { echo "FAIL Icarus needs $(GATE_MEMORY_KB) kB free, $$free_kb kB available" \
-                              > $(GATE_BUILD_DIR)/icarus/$(1).build.log; false; }; } && \
-                        ( ulimit -v $(GATE_MEMORY_KB) &&                            \
-                          $(GATE_TIME) timeout $(GATE_TIMEOUT_S)                    \
-                            iverilog -g2012 -gno-specify -s tb_$(1)                 \
-                            -o $(GATE_BUILD_DIR)/icarus/$(1).vvp                    \
-                            $(GATE_CELL_MODELS) $(MODEL_FILES)                      \
-                            $(GATE_UNIT_DIR)/$(1).v $(GATE_UNIT_DIR)/tb_$(1).v )    \
-                          > $(GATE_BUILD_DIR)/icarus/$(1).build.log 2>&1
+# $(call GATE_ICARUS_BUILD,module) and $(call GATE_ICARUS_RUN,module,test).
+# The compiler of a unit is given GATE_KB_PER_CELL for each cell and waits up
+# to GATE_MEMORY_WAIT_S for that much free memory.
+GATE_KB_PER_CELL     ?= 16
+GATE_MEMORY_WAIT_S   ?= 900
+GATE_ICARUS_NEED      = $$(( $$(grep -c '^ *\(sg13g2_\|RM_IHPSG13_\)' $(GATE_UNIT_DIR)/$(1).v) \
+                          * $(GATE_KB_PER_CELL) + 500000 ))
+GATE_ICARUS_BUILD     = { need_kb=$(call GATE_ICARUS_NEED,$(1)); waited=0;         \
+                          while [ $$($(GATE_MEMORY_FREE)) -lt $$need_kb ] &&        \
+                                [ $$waited -lt $(GATE_MEMORY_WAIT_S) ]; do          \
+                            sleep 10; waited=$$((waited + 10));                     \
+                          done;                                                     \
+                          free_kb=$$($(GATE_MEMORY_FREE));                          \
+                          if [ $$need_kb -gt $(GATE_MEMORY_KB) ] ||                 \
+                             [ $$free_kb -lt $$need_kb ]; then                      \
+                            echo "FAIL Icarus needs $$need_kb kB of at most $(GATE_MEMORY_KB) kB, $$free_kb kB available after $$waited s" \
+                              > $(GATE_BUILD_DIR)/icarus/$(1).build.log; false;     \
+                          else                                                      \
+                            ( ulimit -v $$need_kb &&                                \
+                              $(GATE_TIME) timeout $(GATE_TIMEOUT_S)                \
+                                iverilog -g2012 -gno-specify -s tb_$(1)             \
+                                -o $(GATE_BUILD_DIR)/icarus/$(1).vvp                \
+                                $(GATE_CELL_MODELS) $(MODEL_FILES)                  \
+                                $(GATE_UNIT_DIR)/$(1).v $(GATE_UNIT_DIR)/tb_$(1).v ) \
+                              > $(GATE_BUILD_DIR)/icarus/$(1).build.log 2>&1;       \
+                          fi; }
 GATE_ICARUS_RUN       = ( ulimit -v $(GATE_MEMORY_KB) &&                            \
                           $(GATE_TIME) timeout $(GATE_TIMEOUT_S) vvp -n             \
                             $(GATE_BUILD_DIR)/icarus/$(1).vvp                       \
