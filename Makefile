@@ -29,7 +29,7 @@ LIST_min     = $(RTL_MIN)
 VERILATOR_LINT = verilator --lint-only -Wall --timescale 1ns/1ps lint/verilator.vlt
 SLANG_LINT     = slang --quiet --timescale 1ns/1ps -Wextra
 
-.PHONY: all ci lint test elab test-python scenes accuracy throughput latency image coverage formal mutants synth synth-unit pnr pnr-unit equiv gate gate-build tool-versions clean
+.PHONY: all ci lint test elab test-python scenes accuracy throughput latency image coverage formal mutants synth synth-unit pnr pnr-unit equiv gate gate-build gate-replay tool-versions clean
 
 all: ci
 
@@ -210,6 +210,54 @@ gate:
 	done; \
 	test -z "$$failed" || { echo "gate failed:$$failed"; exit 1; }
 
+# Replays of one build, for gate-build and gate-replay; needs summary and
+# failed in the shell
+define GATE_REPLAY
+if [ -z "$$failed" ]; then \
+  for simulator in $(GATE_SIMULATORS_$(GATE_BUILD)); do \
+    case $$simulator in \
+      icarus) \
+        mkdir -p $(GATE_BUILD_DIR)/icarus; \
+        for unit in $(GATE_KEEP); do \
+          if ! { $(call GATE_ICARUS_BUILD,$$unit); }; then \
+            grep -v ifnone $(GATE_BUILD_DIR)/icarus/$$unit.build.log | tail -n 20; \
+            failed="$$failed icarus_build_$$unit"; \
+          fi; \
+          printf '%-28s %s\n' icarus_build_$$unit "$$($(call GATE_PEAK,$(GATE_BUILD_DIR)/icarus/$$unit.build.log))" >> $$summary; \
+          for test in $(GATE_TESTS); do \
+            [ -f $(GATE_BUILD_DIR)/icarus/$$unit.vvp ] || { failed="$$failed icarus_$${unit}_$$test"; continue; }; \
+            $(call GATE_ICARUS_RUN,$$unit,$$test); status=$$?; \
+            log=$(GATE_BUILD_DIR)/icarus/$$unit.$$test.log; \
+            if [ $$status -ne 0 ] || ! $(call GATE_JUDGE,$$log,PASS gate-level replay); then \
+              failed="$$failed icarus_$${unit}_$$test"; \
+            fi; \
+            printf '%-28s %s\n' icarus_$${unit}_$$test "$$($(call GATE_PEAK,$$log))" >> $$summary; \
+          done; \
+          rm -f $(GATE_BUILD_DIR)/icarus/$$unit.vvp; \
+        done; \
+        [ -n "$(GATE_KEEP)" ] || { echo "no units for Icarus Verilog"; failed="$$failed icarus"; };; \
+      sim) \
+        $(GATE_SIM_BUILD); \
+        for test in $(GATE_TESTS); do \
+          $(call GATE_SIM_RUN,$$test); status=$$?; \
+          log=$(GATE_BUILD_DIR)/sim/$$test.log; \
+          if [ $$status -ne 0 ] || ! $(call GATE_JUDGE,$$log,PASS gate-level replay); then \
+            failed="$$failed sim_$$test"; \
+          fi; \
+          printf '%-28s %s\n' sim_$$test "$$($(call GATE_PEAK,$$log))" >> $$summary; \
+        done;; \
+      *) \
+        echo "unknown simulator $$simulator"; failed="$$failed $$simulator";; \
+    esac; \
+  done; \
+fi; \
+for log in $(GATE_BUILD_DIR)/icarus/*.log $(GATE_BUILD_DIR)/sim/*.log; do \
+  [ -f $$log ] && grep -q 'cycles replayed' $$log || continue; \
+  line=$$(grep -h '^[0-9]* cycles replayed' $$log) && \
+    printf '%-28s %s\n' "$$(basename $$(dirname $$log))/$$(basename $$log .log)" "$$line" >> $$summary; \
+done
+endef
+
 gate-build:
 	@test -n "$(GATE_LIST_$(GATE_BUILD))" || { echo "gate-build needs GATE_BUILD=<one of $(GATE_BUILDS)>"; exit 1; }
 	@rm -rf $(GATE_BUILD_DIR) && mkdir -p $(GATE_BUILD_DIR)
@@ -247,50 +295,17 @@ gate-build:
 	  fi; \
 	  printf '%-28s %s\n' record_$${test}_s $$(( $$(date +%s) - start )) >> $$summary; \
 	done; \
-	if [ -z "$$failed" ]; then \
-	  for simulator in $(GATE_SIMULATORS_$(GATE_BUILD)); do \
-	    case $$simulator in \
-	      icarus) \
-	        mkdir -p $(GATE_BUILD_DIR)/icarus; \
-	        for unit in $(GATE_KEEP); do \
-	          if ! { $(call GATE_ICARUS_BUILD,$$unit); }; then \
-	            grep -v ifnone $(GATE_BUILD_DIR)/icarus/$$unit.build.log | tail -n 20; \
-	            failed="$$failed icarus_build_$$unit"; \
-	          fi; \
-	          printf '%-28s %s\n' icarus_build_$$unit "$$($(call GATE_PEAK,$(GATE_BUILD_DIR)/icarus/$$unit.build.log))" >> $$summary; \
-	          for test in $(GATE_TESTS); do \
-	            [ -f $(GATE_BUILD_DIR)/icarus/$$unit.vvp ] || { failed="$$failed icarus_$${unit}_$$test"; continue; }; \
-	            $(call GATE_ICARUS_RUN,$$unit,$$test); status=$$?; \
-	            log=$(GATE_BUILD_DIR)/icarus/$$unit.$$test.log; \
-	            if [ $$status -ne 0 ] || ! $(call GATE_JUDGE,$$log,PASS gate-level replay); then \
-	              failed="$$failed icarus_$${unit}_$$test"; \
-	            fi; \
-	            printf '%-28s %s\n' icarus_$${unit}_$$test "$$($(call GATE_PEAK,$$log))" >> $$summary; \
-	          done; \
-	          rm -f $(GATE_BUILD_DIR)/icarus/$$unit.vvp; \
-	        done; \
-	        [ -n "$(GATE_KEEP)" ] || { echo "no units for Icarus Verilog"; failed="$$failed icarus"; };; \
-	      sim) \
-	        $(GATE_SIM_BUILD); \
-	        for test in $(GATE_TESTS); do \
-	          $(call GATE_SIM_RUN,$$test); status=$$?; \
-	          log=$(GATE_BUILD_DIR)/sim/$$test.log; \
-	          if [ $$status -ne 0 ] || ! $(call GATE_JUDGE,$$log,PASS gate-level replay); then \
-	            failed="$$failed sim_$$test"; \
-	          fi; \
-	          printf '%-28s %s\n' sim_$$test "$$($(call GATE_PEAK,$$log))" >> $$summary; \
-	        done;; \
-	      *) \
-	        echo "unknown simulator $$simulator"; failed="$$failed $$simulator";; \
-	    esac; \
-	  done; \
-	fi; \
-	for log in $(GATE_BUILD_DIR)/icarus/*.log $(GATE_BUILD_DIR)/sim/*.log; do \
-	  [ -f $$log ] && grep -q 'cycles replayed' $$log || continue; \
-	  line=$$(grep -h '^[0-9]* cycles replayed' $$log) && \
-	    printf '%-28s %s\n' "$$(basename $$(dirname $$log))/$$(basename $$log .log)" "$$line" >> $$summary; \
-	done; \
+	$(GATE_REPLAY); \
 	test -z "$$failed" || { echo "gate-build $(GATE_BUILD) failed:$$failed" | tee -a $$summary; exit 1; }
+
+# Replays alone, on the netlist and recordings of an earlier gate-build
+gate-replay:
+	@test -s $(GATE_NETLIST) || { echo "gate-replay needs the netlist of make gate-build GATE_BUILD=$(GATE_BUILD)"; exit 1; }
+	@summary=$(GATE_BUILD_DIR)/summary.txt; failed=""; \
+	rm -rf $(GATE_BUILD_DIR)/icarus $(GATE_BUILD_DIR)/sim; \
+	sed -i '/^\(icarus\|sim\|gate-build\)/d' $$summary; \
+	$(GATE_REPLAY); \
+	test -z "$$failed" || { echo "gate-replay $(GATE_BUILD) failed:$$failed" | tee -a $$summary; exit 1; }
 
 tool-versions:
 	@$(TOOL_VERSIONS)
