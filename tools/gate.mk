@@ -11,6 +11,8 @@
 # holds their ports too. The simulator replays whole netlists of both builds.
 GATE_BUILDS          ?= min full
 GATE_TESTS           ?= reg_reset one_beam reset_mid
+GATE_ICARUS_TESTS    ?= reg_reset one_beam
+GATE_ICARUS_JOBS     ?= 4
 GATE_TIMEOUT_S       ?= 3600
 GATE_MEMORY_KB       ?= 8000000
 GATE_DIR              = $(BUILD)/gate
