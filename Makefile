@@ -218,24 +218,42 @@ if [ -z "$$failed" ]; then \
     case $$simulator in \
       icarus) \
         mkdir -p $(GATE_BUILD_DIR)/icarus; \
+        [ -n "$(GATE_KEEP)" ] || { echo "no units for Icarus Verilog"; failed="$$failed icarus"; }; \
         for unit in $(GATE_KEEP); do \
-          if ! { $(call GATE_ICARUS_BUILD,$$unit); }; then \
-            grep -v ifnone $(GATE_BUILD_DIR)/icarus/$$unit.build.log | tail -n 20; \
-            failed="$$failed icarus_build_$$unit"; \
-          fi; \
-          printf '%-28s %s\n' icarus_build_$$unit "$$($(call GATE_PEAK,$(GATE_BUILD_DIR)/icarus/$$unit.build.log))" >> $$summary; \
-          for test in $(GATE_TESTS); do \
-            [ -f $(GATE_BUILD_DIR)/icarus/$$unit.vvp ] || { failed="$$failed icarus_$${unit}_$$test"; continue; }; \
-            $(call GATE_ICARUS_RUN,$$unit,$$test); status=$$?; \
-            log=$(GATE_BUILD_DIR)/icarus/$$unit.$$test.log; \
-            if [ $$status -ne 0 ] || ! $(call GATE_JUDGE,$$log,PASS gate-level replay); then \
-              failed="$$failed icarus_$${unit}_$$test"; \
-            fi; \
-            printf '%-28s %s\n' icarus_$${unit}_$$test "$$($(call GATE_PEAK,$$log))" >> $$summary; \
+          while [ $$(ls $(GATE_BUILD_DIR)/icarus | grep -c '\.running$$') -ge $(GATE_ICARUS_JOBS) ]; do \
+            sleep 5; \
           done; \
-          rm -f $(GATE_BUILD_DIR)/icarus/$$unit.vvp; \
+          touch $(GATE_BUILD_DIR)/icarus/$$unit.running; \
+          ( unit_failed=""; \
+            if ! { $(call GATE_ICARUS_BUILD,$$unit); }; then \
+              grep -v ifnone $(GATE_BUILD_DIR)/icarus/$$unit.build.log | tail -n 20; \
+              unit_failed="$$unit_failed icarus_build_$$unit"; \
+            fi; \
+            printf '%-28s %s\n' icarus_build_$$unit "$$($(call GATE_PEAK,$(GATE_BUILD_DIR)/icarus/$$unit.build.log))" \
+              > $(GATE_BUILD_DIR)/icarus/$$unit.summary; \
+            for test in $(GATE_ICARUS_TESTS); do \
+              [ -f $(GATE_BUILD_DIR)/icarus/$$unit.vvp ] || { unit_failed="$$unit_failed icarus_$${unit}_$$test"; continue; }; \
+              $(call GATE_ICARUS_RUN,$$unit,$$test); status=$$?; \
+              log=$(GATE_BUILD_DIR)/icarus/$$unit.$$test.log; \
+              if [ $$status -ne 0 ] || ! $(call GATE_JUDGE,$$log,PASS gate-level replay); then \
+                unit_failed="$$unit_failed icarus_$${unit}_$$test"; \
+              fi; \
+              printf '%-28s %s\n' icarus_$${unit}_$$test "$$($(call GATE_PEAK,$$log))" \
+                >> $(GATE_BUILD_DIR)/icarus/$$unit.summary; \
+            done; \
+            rm -f $(GATE_BUILD_DIR)/icarus/$$unit.vvp; \
+            echo "$$unit_failed" > $(GATE_BUILD_DIR)/icarus/$$unit.failed; \
+            rm -f $(GATE_BUILD_DIR)/icarus/$$unit.running ) & \
         done; \
-        [ -n "$(GATE_KEEP)" ] || { echo "no units for Icarus Verilog"; failed="$$failed icarus"; };; \
+        wait; \
+        for unit in $(GATE_KEEP); do \
+          cat $(GATE_BUILD_DIR)/icarus/$$unit.summary >> $$summary 2>/dev/null; \
+          if [ -f $(GATE_BUILD_DIR)/icarus/$$unit.failed ]; then \
+            failed="$$failed$$(cat $(GATE_BUILD_DIR)/icarus/$$unit.failed)"; \
+          else \
+            failed="$$failed icarus_$$unit"; \
+          fi; \
+        done;; \
       sim) \
         $(GATE_SIM_BUILD); \
         for test in $(GATE_TESTS); do \
