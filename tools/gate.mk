@@ -9,6 +9,8 @@
 # without options at 8 channels one at a time. Synthesis keeps these units
 # apart with the ports of the RTL, and the recording of the top-level test
 # holds their ports too. The simulator replays whole netlists of both builds.
+# The units are not given reset_mid, because the largest took 19 minutes for
+# the 6,700 cycles of one_beam and would take nearly an hour for its 18,000.
 GATE_BUILDS          ?= min full
 GATE_TESTS           ?= reg_reset one_beam reset_mid
 GATE_ICARUS_TESTS    ?= reg_reset one_beam
