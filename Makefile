@@ -32,7 +32,7 @@ LIST_min     = $(RTL_MIN)
 VERILATOR_LINT = verilator --lint-only -Wall --timescale 1ns/1ps lint/verilator.vlt
 SLANG_LINT     = slang --quiet --timescale 1ns/1ps -Wextra -Werror -f lint/slang.f
 
-.PHONY: all ci lint test elab test-python scenes accuracy throughput latency image coverage formal mutants synth synth-unit pnr pnr-unit equiv gate tool-versions clean
+.PHONY: all ci lint test elab test-python scenes accuracy throughput latency image coverage formal mutants synth synth-unit pnr pnr-unit equiv gate gate-build gate-replay tool-versions clean
 
 all: ci
 
@@ -199,60 +199,135 @@ equiv:
 # ----------------------------------------------------------------------------
 # Gate-level check, outside the per-landing CI
 # ----------------------------------------------------------------------------
-# Synthesis at GATE_CHANNELS, then each test of GATE_TESTS is recorded at the
-# ports of the RTL and replayed into the netlist from unknown values, under
-# Icarus Verilog and under the simulator. Every step runs, and any miss fails.
+# Each build of GATE_BUILDS is synthesized at its channel count, then each
+# test of GATE_TESTS is recorded at the ports of the RTL and of its kept
+# units and replayed into the netlist from unknown values by the simulators
+# of the build. Every step of every build runs, and any miss fails.
 gate:
 	@rm -rf $(GATE_DIR) && mkdir -p $(GATE_DIR)
-	@summary=$(GATE_DIR)/summary.txt; failed=""; \
-	printf '%-28s %s\n' channels $(GATE_CHANNELS) > $$summary; \
+	@failed=""; \
+	for build in $(GATE_BUILDS); do \
+	  $(MAKE) --no-print-directory gate-build GATE_BUILD=$$build || failed="$$failed $$build"; \
+	done; \
+	for build in $(GATE_BUILDS); do \
+	  echo "== $$build"; cat $(GATE_DIR)/$$build/summary.txt 2>/dev/null || echo "no summary"; \
+	done; \
+	test -z "$$failed" || { echo "gate failed:$$failed"; exit 1; }
+
+# Replays of one build, for gate-build and gate-replay; needs summary and
+# failed in the shell
+define GATE_REPLAY
+if [ -z "$$failed" ]; then \
+  for simulator in $(GATE_SIMULATORS_$(GATE_BUILD)); do \
+    case $$simulator in \
+      icarus) \
+        mkdir -p $(GATE_BUILD_DIR)/icarus; \
+        [ -n "$(GATE_KEEP)" ] || { echo "no units for Icarus Verilog"; failed="$$failed icarus"; }; \
+        for unit in $(GATE_KEEP); do \
+          while [ $$(ls $(GATE_BUILD_DIR)/icarus | grep -c '\.running$$') -ge $(GATE_ICARUS_JOBS) ]; do \
+            sleep 5; \
+          done; \
+          touch $(GATE_BUILD_DIR)/icarus/$$unit.running; \
+          ( unit_failed=""; \
+            if ! { $(call GATE_ICARUS_BUILD,$$unit); }; then \
+              grep -v ifnone $(GATE_BUILD_DIR)/icarus/$$unit.build.log | tail -n 20; \
+              unit_failed="$$unit_failed icarus_build_$$unit"; \
+            fi; \
+            printf '%-28s %s\n' icarus_build_$$unit "$$($(call GATE_PEAK,$(GATE_BUILD_DIR)/icarus/$$unit.build.log))" \
+              > $(GATE_BUILD_DIR)/icarus/$$unit.summary; \
+            for test in $(GATE_ICARUS_TESTS); do \
+              [ -f $(GATE_BUILD_DIR)/icarus/$$unit.vvp ] || { unit_failed="$$unit_failed icarus_$${unit}_$$test"; continue; }; \
+              $(call GATE_ICARUS_RUN,$$unit,$$test); status=$$?; \
+              log=$(GATE_BUILD_DIR)/icarus/$$unit.$$test.log; \
+              if [ $$status -ne 0 ] || ! $(call GATE_JUDGE,$$log,PASS gate-level replay); then \
+                unit_failed="$$unit_failed icarus_$${unit}_$$test"; \
+              fi; \
+              printf '%-28s %s\n' icarus_$${unit}_$$test "$$($(call GATE_PEAK,$$log))" \
+                >> $(GATE_BUILD_DIR)/icarus/$$unit.summary; \
+            done; \
+            rm -f $(GATE_BUILD_DIR)/icarus/$$unit.vvp; \
+            echo "$$unit_failed" > $(GATE_BUILD_DIR)/icarus/$$unit.failed; \
+            rm -f $(GATE_BUILD_DIR)/icarus/$$unit.running ) & \
+        done; \
+        wait; \
+        for unit in $(GATE_KEEP); do \
+          cat $(GATE_BUILD_DIR)/icarus/$$unit.summary >> $$summary 2>/dev/null; \
+          if [ -f $(GATE_BUILD_DIR)/icarus/$$unit.failed ]; then \
+            failed="$$failed$$(cat $(GATE_BUILD_DIR)/icarus/$$unit.failed)"; \
+          else \
+            failed="$$failed icarus_$$unit"; \
+          fi; \
+        done;; \
+      sim) \
+        $(GATE_SIM_BUILD); \
+        for test in $(GATE_TESTS); do \
+          $(call GATE_SIM_RUN,$$test); status=$$?; \
+          log=$(GATE_BUILD_DIR)/sim/$$test.log; \
+          if [ $$status -ne 0 ] || ! $(call GATE_JUDGE,$$log,PASS gate-level replay); then \
+            failed="$$failed sim_$$test"; \
+          fi; \
+          printf '%-28s %s\n' sim_$$test "$$($(call GATE_PEAK,$$log))" >> $$summary; \
+        done;; \
+      *) \
+        echo "unknown simulator $$simulator"; failed="$$failed $$simulator";; \
+    esac; \
+  done; \
+fi; \
+for log in $(GATE_BUILD_DIR)/icarus/*.log $(GATE_BUILD_DIR)/sim/*.log; do \
+  [ -f $$log ] && grep -q 'cycles replayed' $$log || continue; \
+  line=$$(grep -h '^[0-9]* cycles replayed' $$log) && \
+    printf '%-28s %s\n' "$$(basename $$(dirname $$log))/$$(basename $$log .log)" "$$line" >> $$summary; \
+done
+endef
+
+gate-build:
+	@test -n "$(GATE_LIST_$(GATE_BUILD))" || { echo "gate-build needs GATE_BUILD=<one of $(GATE_BUILDS)>"; exit 1; }
+	@rm -rf $(GATE_BUILD_DIR) && mkdir -p $(GATE_BUILD_DIR)
+	@summary=$(GATE_BUILD_DIR)/summary.txt; failed=""; \
+	printf '%-28s %s\n' list $(GATE_LIST_$(GATE_BUILD)) channels $(GATE_CHANNELS_$(GATE_BUILD)) > $$summary; \
 	start=$$(date +%s); \
 	if $(GATE_SYNTH) && test -s $(GATE_NETLIST); then \
-	  sed -n 's/^\(cells\|registers\) */\1 /p' $(GATE_DIR)/synth/summary.txt | \
+	  sed -n 's/^\(cells\|registers\) */\1 /p' $(GATE_BUILD_DIR)/synth/summary.txt | \
 	    while read name value; do printf '%-28s %s\n' $$name $$value; done >> $$summary; \
 	else \
-	  tail -n 20 $(GATE_DIR)/synth/synth.log; failed="synthesis"; \
+	  tail -n 20 $(GATE_BUILD_DIR)/synth/synth.log; failed="synthesis"; \
 	fi; \
 	printf '%-28s %s\n' synthesis_s $$(( $$(date +%s) - start )) >> $$summary; \
+	if [ -z "$$failed" ]; then \
+	  if $(GATE_OPTION_CHECK); then \
+	    sed 's/^/    /' $(GATE_BUILD_DIR)/synth/options.txt >> $$summary; \
+	  else \
+	    cat $(GATE_BUILD_DIR)/synth/options.txt; failed="options"; \
+	  fi; \
+	fi; \
+	if [ -z "$$failed" ] && [ -n "$(GATE_KEEP)" ]; then \
+	  if $(GATE_UNIT_BENCH); then \
+	    sed 's/^/    /' $(GATE_BUILD_DIR)/synth/units.txt >> $$summary; \
+	  else \
+	    cat $(GATE_BUILD_DIR)/synth/units.txt; failed="unit_benches"; \
+	  fi; \
+	fi; \
 	for test in $(GATE_TESTS); do \
 	  start=$$(date +%s); \
 	  $(call GATE_RECORD,$$test); status=$$?; \
-	  log=$(GATE_DIR)/vectors/$$test/record.log; \
+	  log=$(GATE_BUILD_DIR)/vectors/$$test/record.log; \
 	  if [ $$status -ne 0 ] || ! $(call GATE_JUDGE,$$log,PASS $$test) || \
-	     ! test -s $(GATE_DIR)/vectors/$$test/count.hex; then \
+	     ! test -s $(GATE_BUILD_DIR)/vectors/$$test/count.hex; then \
 	    failed="$$failed record_$$test"; \
 	  fi; \
 	  printf '%-28s %s\n' record_$${test}_s $$(( $$(date +%s) - start )) >> $$summary; \
 	done; \
-	if [ -z "$$failed" ]; then \
-	  start=$$(date +%s); \
-	  if ! { $(GATE_ICARUS_BUILD); }; then \
-	    grep -v ifnone $(GATE_DIR)/icarus/build.log | tail -n 20; failed="$$failed icarus_build"; \
-	  fi; \
-	  printf '%-28s %s\n' icarus_build_s $$(( $$(date +%s) - start )) >> $$summary; \
-	  for test in $(GATE_TESTS); do \
-	    [ -f $(GATE_DIR)/icarus/gate.vvp ] || break; \
-	    start=$$(date +%s); \
-	    $(call GATE_ICARUS_RUN,$$test); status=$$?; \
-	    log=$(GATE_DIR)/icarus/$$test.log; \
-	    if [ $$status -ne 0 ] || ! $(call GATE_JUDGE,$$log,PASS gate-level replay); then \
-	      failed="$$failed icarus_$$test"; \
-	    fi; \
-	    printf '%-28s %s\n' icarus_$${test}_s $$(( $$(date +%s) - start )) >> $$summary; \
-	  done; \
-	  for test in $(GATE_TESTS); do \
-	    start=$$(date +%s); \
-	    $(call GATE_SIM_RUN,$$test); status=$$?; \
-	    log=$(GATE_DIR)/sim/$$test.log; \
-	    if [ $$status -ne 0 ] || ! $(call GATE_JUDGE,$$log,PASS gate-level replay); then \
-	      failed="$$failed sim_$$test"; \
-	    fi; \
-	    printf '%-28s %s\n' sim_$${test}_s $$(( $$(date +%s) - start )) >> $$summary; \
-	  done; \
-	fi; \
-	grep -h '^[0-9]* cycles replayed' $(GATE_DIR)/icarus/*.log $(GATE_DIR)/sim/*.log 2>/dev/null; \
-	cat $$summary; \
-	test -z "$$failed" || { echo "gate failed:$$failed"; exit 1; }
+	$(GATE_REPLAY); \
+	test -z "$$failed" || { echo "gate-build $(GATE_BUILD) failed:$$failed" | tee -a $$summary; exit 1; }
+
+# Replays alone, on the netlist and recordings of an earlier gate-build
+gate-replay:
+	@test -s $(GATE_NETLIST) || { echo "gate-replay needs the netlist of make gate-build GATE_BUILD=$(GATE_BUILD)"; exit 1; }
+	@summary=$(GATE_BUILD_DIR)/summary.txt; failed=""; \
+	rm -rf $(GATE_BUILD_DIR)/icarus $(GATE_BUILD_DIR)/sim; \
+	sed -i '/^\(icarus\|sim\|gate-build\)/d' $$summary; \
+	$(GATE_REPLAY); \
+	test -z "$$failed" || { echo "gate-replay $(GATE_BUILD) failed:$$failed" | tee -a $$summary; exit 1; }
 
 tool-versions:
 	@$(TOOL_VERSIONS)
