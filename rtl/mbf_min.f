@@ -38,6 +38,7 @@ rtl/mbf_dma_resp.sv
 rtl/mbf_dma_pack.sv
 rtl/mbf_dma_wchan.sv
 rtl/mbf_dma.sv
+rtl/mbf_reset.sv
 rtl/mbf_top.sv
 -GHAS_COMPOUND=0
 -GHAS_TAP=0

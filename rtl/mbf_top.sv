@@ -66,6 +66,36 @@ module mbf_top
   localparam int RELEASE_SOURCES = 2;
 
   // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+  // Every unit takes its reset from a register of its own, so no path starts
+  // at the reset port but the one into mbf_reset. Reset therefore takes
+  // effect one cycle after the port is sampled low.
+  localparam int RESET_REGS = 0;
+  localparam int RESET_SEQ = 1;
+  localparam int RESET_LCTX = 2;
+  localparam int RESET_COND = 3;
+  localparam int RESET_DELAY = 4;
+  localparam int RESET_APOD = 5;
+  localparam int RESET_DBUF = 6;
+  localparam int RESET_ROT = 7;
+  localparam int RESET_SUM = 8;
+  localparam int RESET_BFILT = 9;
+  localparam int RESET_DMA = 10;
+  localparam int RESET_BASE = 11;
+  localparam int RESET_COPIES = RESET_BASE + int'(HAS_COMPOUND) + int'(HAS_TAP);
+
+  logic [RESET_COPIES-1:0] unit_rst_n;
+
+  mbf_reset #(
+      .COPIES(RESET_COPIES)
+  ) u_reset (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(unit_rst_n)
+  );
+
+  // --------------------------------------------------------------------------
   // Registers, tables and sequencer
   // --------------------------------------------------------------------------
   regs_cfg_t                                   cfg;
@@ -124,7 +154,7 @@ module mbf_top
 
   mbf_regs u_regs (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (unit_rst_n[RESET_REGS]),
       .i_psel          (i_psel),
       .i_penable       (i_penable),
       .i_pwrite        (i_pwrite),
@@ -181,7 +211,7 @@ module mbf_top
       .HAS_WAVE_TX (HAS_WAVE_TX)
   ) u_seq (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (unit_rst_n[RESET_SEQ]),
       .i_cfg           (cfg),
       .i_tx_trigger    (i_tx_trigger),
       .i_tx_desc       (i_tx_desc),
@@ -225,7 +255,7 @@ module mbf_top
       .RELEASE_SOURCES(RELEASE_SOURCES)
   ) u_lctx (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (unit_rst_n[RESET_LCTX]),
       .o_free_valid   (free_valid),
       .o_free_tag     (free_tag),
       .i_alloc        (alloc),
@@ -251,7 +281,7 @@ module mbf_top
 
   mbf_cond u_cond (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (unit_rst_n[RESET_COND]),
       .i_hp_bypass    (cfg.hp_bypass),
       .i_hp_shift     (cfg.hp_shift),
       .i_lane_map     (cfg.lane_map),
@@ -304,7 +334,7 @@ module mbf_top
       .HAS_WAVE_TX(HAS_WAVE_TX)
   ) u_delay (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (unit_rst_n[RESET_DELAY]),
       .i_req_valid        (req_valid),
       .i_req              (req),
       .o_req_ready        (req_ready),
@@ -357,7 +387,7 @@ module mbf_top
   // --------------------------------------------------------------------------
   mbf_apod u_apod (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (unit_rst_n[RESET_APOD]),
       .i_apod_table       (apod_table),
       .i_setup_entry_valid(setup_entry_valid),
       .i_setup_tag        (setup_tag),
@@ -390,7 +420,7 @@ module mbf_top
 
   mbf_dbuf u_dbuf (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (unit_rst_n[RESET_DBUF]),
       .i_valid            (cond_valid),
       .i_index            (cond_index),
       .i_samples          (cond_samples),
@@ -431,7 +461,7 @@ module mbf_top
 
   mbf_rot u_rot (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (unit_rst_n[RESET_ROT]),
       .i_filter_bank      (filter_bank),
       .i_setup_entry_valid(setup_entry_valid),
       .i_setup_tag        (setup_tag),
@@ -454,7 +484,7 @@ module mbf_top
 
   mbf_sum u_sum (
       .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
+      .i_rst_n (unit_rst_n[RESET_SUM]),
       .i_valid (rot_valid),
       .i_marker(rot_marker),
       .i_prod_i(rot_i),
@@ -474,7 +504,7 @@ module mbf_top
 
   mbf_bfilt u_bfilt (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (unit_rst_n[RESET_BFILT]),
       .i_filter_bank(filter_bank),
       .i_line_ctx   (line_ctx),
       .i_line_cfg   (line_cfg),
@@ -496,9 +526,11 @@ module mbf_top
   iq_pair_t [NUM_BEAMS-1:0]                    out_iq;
 
   if (HAS_COMPOUND) begin : g_comp
+    localparam int RESET_COMP = RESET_BASE;
+
     mbf_comp u_comp (
         .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
+        .i_rst_n        (unit_rst_n[RESET_COMP]),
         .i_line_ctx     (line_ctx),
         .i_line_cfg     (line_cfg),
         .i_line_status  (line_status),
@@ -531,12 +563,13 @@ module mbf_top
   if (HAS_TAP) begin : g_tap
     localparam int BACK_LATENCY = ROT_LATENCY + SUM_LATENCY + BFILT_LATENCY +
         (HAS_COMPOUND ? COMP_LATENCY : 0);
+    localparam int RESET_TAP = RESET_BASE + int'(HAS_COMPOUND);
 
     mbf_tap_delay #(
         .LATENCY(BACK_LATENCY)
     ) u_tap_delay (
         .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
+        .i_rst_n  (unit_rst_n[RESET_TAP]),
         .i_valid  (tap_valid),
         .i_marker (tap_marker),
         .i_samples(tap_samples),
@@ -559,7 +592,7 @@ module mbf_top
   // --------------------------------------------------------------------------
   mbf_dma u_dma (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (unit_rst_n[RESET_DMA]),
       .i_cfg          (cfg),
       .i_line_ctx     (line_ctx),
       .i_line_cfg     (line_cfg),
@@ -600,12 +633,16 @@ module mbf_top
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
+  logic check_rst_n;
+
+  assign check_rst_n = unit_rst_n[RESET_DBUF];
+
   a_one_stream_at_dma :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(out_valid && tap_out_valid))
+  assert property (@(posedge i_clk) disable iff (!check_rst_n) !(out_valid && tap_out_valid))
   else $error("beam and tap beats met at the DMA");
 
   a_advance_needs_front :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) advance |-> front_valid);
+  assert property (@(posedge i_clk) disable iff (!check_rst_n) advance |-> front_valid);
 
   // --------------------------------------------------------------------------
   // Line switch
@@ -645,7 +682,7 @@ module mbf_top
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!check_rst_n) begin
       switch_open_r <= 1'b0;
       switch_lost_r <= 0;
     end else if ((advance && front_marker.last) || setup_done
@@ -661,7 +698,7 @@ module mbf_top
   end
 
   a_line_switch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
                    switch_open_r && advance && start_beat |-> switch_lost_r <= SWITCH_CYCLES)
   else $error("line switch lost %0d cycles", switch_lost_r);
 `endif
