@@ -138,8 +138,8 @@ module mbf_delay
     endcase
   end
 
-  // Ready comes from a register, so no logic lies between i_rst_n and the
-  // port. It rises one cycle after the release of reset.
+  // Ready comes from a register and rises one cycle after the release of
+  // reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shadow_state_r <= SH_EMPTY;
@@ -165,8 +165,7 @@ module mbf_delay
   line_entry_t                    entry_r;
   logic                           entry_valid_r;
 
-  assign o_lt_req   = i_rst_n && (setup_state_r == SU_TABLE)
-                      && (word_req_r != WORD_COUNT_W'(LINE_WORDS64));
+  assign o_lt_req   = (setup_state_r == SU_TABLE) && (word_req_r != WORD_COUNT_W'(LINE_WORDS64));
   assign o_lt_bank = shadow_req_r.banks[TABLE_LINE];
   assign o_lt_index = shadow_req_r.index;
   assign o_lt_word = word_req_r[3:0];
@@ -295,7 +294,7 @@ module mbf_delay
 
   // Geometry reads, channel c takes element s + ((c - s) mod 64)
   assign channel_offset = geo_req_r[CHANNEL_W-1:0] - entry_r.aperture_start[CHANNEL_W-1:0];
-  assign o_geo_req      = i_rst_n && (setup_state_r == SU_GEOM);
+  assign o_geo_req      = (setup_state_r == SU_GEOM);
   assign o_geo_bank     = shadow_req_r.banks[TABLE_GEOM];
   assign o_geo_element  = entry_r.aperture_start + ELEMENT_W'(channel_offset);
 
@@ -709,7 +708,9 @@ module mbf_delay
   logic [CHANNEL_COUNT_W-1:0] broadcast_count_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || o_setup_entry_valid) begin
+    if (!i_rst_n) begin
+      broadcast_count_r <= '0;
+    end else if (o_setup_entry_valid) begin
       broadcast_count_r <= '0;
     end else if (o_setup_elem_valid) begin
       broadcast_count_r <= broadcast_count_r + 1'b1;

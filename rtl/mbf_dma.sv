@@ -505,7 +505,9 @@ module mbf_dma
 
   always_ff @(posedge i_clk) begin
     for (int r = 0; r < RECORDS; r++) begin
-      if (!i_rst_n || alloc_vec[r]) begin
+      if (!i_rst_n) begin
+        ipd_error_r[r] <= 1'b0;
+      end else if (alloc_vec[r]) begin
         ipd_error_r[r] <= 1'b0;
       end else if (ipd_ack_vec[r] && b_error) begin
         ipd_error_r[r] <= 1'b1;
