@@ -2,10 +2,25 @@
 # reset_untimed.tcl : reset untimed during floorplan repair
 # ============================================================================
 
-# The reset reaches every register through one unbuffered net until placement
-# buffers it, so its paths are left out of the floorplan's timing repair.
-# reset_timed.tcl takes the exception back before the SDC is written.
-set reset_port [get_ports -quiet i_rst_n]
-if {[llength $reset_port] > 0} {
-  set_false_path -from $reset_port
+# A unit laid out alone takes its reset at the port i_rst_n, and a layout that
+# holds the top takes it from the registers of u_reset. Either way the reset
+# of a unit is one unbuffered net until placement buffers it, so its paths are
+# left out of the floorplan's timing repair. reset_timed.tcl takes the
+# exception back before the SDC is written.
+proc reset_sources {} {
+  set sources {}
+  foreach port [get_ports -quiet i_rst_n] {
+    lappend sources $port
+  }
+  foreach cell [all_registers -cells] {
+    if {[string match *u_reset* [get_full_name $cell]]} {
+      lappend sources $cell
+    }
+  }
+  return $sources
+}
+
+set reset_from [reset_sources]
+if {[llength $reset_from] > 0} {
+  set_false_path -from $reset_from
 }

@@ -15,19 +15,9 @@ set_clock_uncertainty $clock_margin [get_clocks clk]
 # ----------------------------------------------------------------------------
 # Ports
 # ----------------------------------------------------------------------------
-# Every input but the clock and reset is data, so the same file constrains the
-# top and each unit synthesized alone
-set reset_port  [get_ports -quiet i_rst_n]
-set data_inputs [delete_from_list [all_inputs -no_clocks] $reset_port]
-
-set_input_delay  -clock clk -max $input_max  $data_inputs
-set_input_delay  -clock clk -min $input_min  $data_inputs
+# Every input but the clock is data, the reset included, so the same file
+# constrains the top and each unit synthesized alone
+set_input_delay  -clock clk -max $input_max  [all_inputs -no_clocks]
+set_input_delay  -clock clk -min $input_min  [all_inputs -no_clocks]
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
-
-# Reset is a synchronous data input but reaches every register unbuffered
-# before placement, so it is timed like the other inputs with half the budget
-if {[llength $reset_port] > 0} {
-  set_input_delay -clock clk -max [expr {$clock_period / 2}] $reset_port
-  set_input_delay -clock clk -min $input_min $reset_port
-}
