@@ -103,24 +103,58 @@ All ports are synchronous to ``i_clk``. The table below lists them.
 ==================
 
 The block has a single clock domain, so a reset of the block is a reset of
-the clock domain. The reset is synchronous, so its effect starts at the first
-rising edge of ``i_clk`` with ``i_rst_n`` low. From that edge, while
-``i_rst_n`` is low and in the cycle it rises:
+the clock domain. The reset is synchronous and active low. ``i_rst_n`` is
+sampled by one register at the input of the block, and every unit takes its
+reset from that register. Reset therefore acts one edge after the edge that
+samples the port.
 
-* ``o_pready`` is low, so no APB transfer completes, and ``o_pslverr`` is low.
-* ``o_awvalid`` and ``o_wvalid`` are low and ``o_bready`` is low, so no AXI
-  transfer takes place. A burst in flight at reset is abandoned, and the
-  memory behind it is left as the slave has written it.
+In the table below, edge A is the first rising edge of ``i_clk`` at which
+``i_rst_n`` is sampled low, and edge B is the first later edge at which it is
+sampled high. A single edge with ``i_rst_n`` sampled low gives a complete
+reset (B = A + 1).
+
+=============  ==============================================================
+Edges          Block
+=============  ==============================================================
+A              Normal operation. The state it builds is cleared at the next
+               edge.
+A + 1 to B     Every register takes its reset value. ADC samples and
+               triggers are ignored, and no transfer is accepted.
+B + 1 onwards  Normal operation, from the reset values.
+=============  ==============================================================
+
+The outputs come from registers, so they follow the same edges. In every
+cycle that starts at one of the edges A + 1 to B:
+
+* ``o_pready`` and ``o_pslverr`` are low, so no APB transfer completes.
+* ``o_awvalid``, ``o_wvalid`` and ``o_bready`` are low, so no AXI transfer
+  takes place.
 * ``o_irq`` is low.
-* ADC samples and triggers are ignored.
+
+In the cycle that starts at edge A the outputs still hold the values of normal
+operation, so an APB or AXI transfer can complete at edge A + 1. The block does
+not act on it, because its registers take their reset values at that edge.
+An APB register write that completes there is lost. A table word that an APB
+write in flight at edge A + 1 addresses holds either its old or its new value.
+A burst in flight at edge A + 1 is abandoned, and the memory behind it is left
+as the slave has written it.
+
+The ports take up traffic again as follows:
+
+* An APB access whose setup phase is in the cycle that starts at edge B (the
+  setup phase is sampled at edge B + 1) is served normally, with the access
+  timing of section 5. The master must not present a setup phase that is
+  sampled at edges A + 1 to B.
+* ADC samples and triggers are taken from edge B + 1 on. A valid sample
+  taken at edge B + 1 has the index 0.
+* ``o_bready`` rises at edge B + 1. A burst can be issued once the block has
+  been programmed and enabled.
 
 Reset returns every register to the reset value in section 5, empties the
 firing queue, the line contexts, the output FIFO and the compounding
 accumulator, marks bank 0 of every table active, and clears the sample counter.
 Table contents (both banks of the line, geometry, apodization and filter
-tables) are RAM and flop arrays that reset does not clear. An APB access in
-the first cycle after ``i_rst_n`` rises is served normally, with the access
-timing of section 5.
+tables) are RAM and flop arrays that reset does not clear.
 
 4. Operation
 ============
