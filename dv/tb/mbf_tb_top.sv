@@ -234,11 +234,14 @@ module mbf_tb_top
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
+  // Returns at the last edge of the block's reset, which comes one edge after
+  // the port is first sampled high
   task automatic apply_reset(int cycles = 8);
     @(posedge clk);
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
+    @(posedge clk);
   endtask
 
   // --------------------------------------------------------------------------
@@ -571,9 +574,12 @@ module mbf_tb_top
   // --------------------------------------------------------------------------
   // Reset-time checks
   // --------------------------------------------------------------------------
+  // The block acts on the port one edge after sampling it, so the outputs are
+  // quiet from the second edge that samples it low to the second that samples
+  // it high
   property p_quiet_in_reset;
-    @(posedge clk) disable iff (cycle < 3) $past(
-        !rst_n
+    @(posedge clk) disable iff (cycle < 4) $past(
+        !rst_n, 2
     ) |-> (!pready && !pslverr && !awvalid && !wvalid && !bready && !irq);
   endproperty
   a_quiet_in_reset :

@@ -129,12 +129,12 @@ task automatic test_apb_after_reset();
   for (int round = 0; round < 2; round++) begin
     @(posedge clk);
     rst_n <= 1'b0;
-    repeat (6) @(posedge clk);
+    repeat (7) @(posedge clk);
+    rst_n <= 1'b1;
     @(negedge clk);
     if (round == 0) u_apb.apb_post(1'b0, REG_ID, '0);
     else u_apb.apb_post(1'b1, REG_IRQ_ENABLE, 32'h0000_0003);
     @(posedge clk);
-    rst_n <= 1'b1;
     @(negedge clk);
     if (!(rst_n && psel && !penable)) test_fail("setup phase not in the first cycle after reset");
     u_apb.apb_collect(value, error);
