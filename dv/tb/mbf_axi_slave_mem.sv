@@ -423,14 +423,18 @@ module mbf_axi_slave_mem
   assert property (p_valid_known)
   else tb_error("AXI: AWVALID, WVALID or BREADY unknown");
 
-  // The check starts at the second edge, where $past has a real sample. At
-  // the first edge it would read the random start value of its history.
-  bit past_valid = 1'b0;
-  always @(posedge i_clk) past_valid <= 1'b1;
+  // The master acts on reset one edge after sampling it, so its valids are
+  // low in every cycle that starts at one of the edges from the second that
+  // samples reset low to the first that samples it high. The check starts at the third edge, where $past has two
+  // real samples; before that it would read the random start of its history.
+  bit [1:0] past_edges = 2'd0;
+  always @(posedge i_clk) if (past_edges != 2'd3) past_edges <= past_edges + 2'd1;
 
   property p_idle_in_reset;
-    @(posedge i_clk) (past_valid && !i_rst_n && $past(
+    @(posedge i_clk) (past_edges == 2'd3 && $past(
         !i_rst_n
+    ) && $past(
+        !i_rst_n, 2
     )) |-> (!i_awvalid && !i_wvalid);
   endproperty
   a_idle_in_reset :
