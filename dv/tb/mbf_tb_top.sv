@@ -574,9 +574,18 @@ module mbf_tb_top
   // --------------------------------------------------------------------------
   // Reset-time checks
   // --------------------------------------------------------------------------
+  // The DUT's reset register holds its power-up value until the first edge
+  // loads the port, so the DUT's own assertions start after that edge
+  initial begin
+    $assertoff(0, u_dut);
+    @(posedge clk);
+    @(negedge clk);
+    $asserton(0, u_dut);
+  end
+
   // The block acts on the port one edge after sampling it, so the outputs are
-  // quiet from the second edge that samples it low to the second that samples
-  // it high
+  // quiet in every cycle that starts at one of the edges from the second that
+  // samples it low to the first that samples it high
   property p_quiet_in_reset;
     @(posedge clk) disable iff (cycle < 4) $past(
         !rst_n, 2
