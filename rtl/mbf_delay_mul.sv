@@ -3,9 +3,10 @@
 // ============================================================================
 
 module mbf_delay_mul #(
-    parameter  int A_W = 34,
-    parameter  int B_W = 33,
-    localparam int P_W = A_W + B_W
+    parameter  int A_W    = 34,
+    parameter  int B_W    = 33,
+    parameter  int STAGES = 2,
+    localparam int P_W    = A_W + B_W
 ) (
     input  logic                  i_clk,
     input  logic                  i_en,
@@ -65,16 +66,45 @@ module mbf_delay_mul #(
   assign save_carry[1] = ((save_sum[0] & save_carry[0]) | (save_sum[0] & term[3])
                           | (save_carry[0] & term[3])) << 1;
 
+  // Carry-save result, registered before the final carry chain when the
+  // multiplier takes three stages
+  logic [P_W-1:0] add_sum;
+  logic [P_W-1:0] add_carry;
+
+  if (STAGES == 3) begin : g_save_reg
+    logic [P_W-1:0] sum_r;
+    logic [P_W-1:0] carry_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        sum_r   <= save_sum[1];
+        carry_r <= save_carry[1];
+      end
+    end
+
+    assign add_sum   = sum_r;
+    assign add_carry = carry_r;
+  end else begin : g_save_wire
+    assign add_sum   = save_sum[1];
+    assign add_carry = save_carry[1];
+  end
+
   // The final carry chain is split in two halves, and the upper half is
   // formed for both carries from the lower one, to halve its length
-  assign low = {1'b0, save_sum[1][HALF-1:0]} + {1'b0, save_carry[1][HALF-1:0]};
-  assign high[0] = save_sum[1][P_W-1:HALF] + save_carry[1][P_W-1:HALF];
-  assign high[1] = save_sum[1][P_W-1:HALF] + save_carry[1][P_W-1:HALF] + (P_W - HALF)'(1);
+  assign low = {1'b0, add_sum[HALF-1:0]} + {1'b0, add_carry[HALF-1:0]};
+  assign high[0] = add_sum[P_W-1:HALF] + add_carry[P_W-1:HALF];
+  assign high[1] = add_sum[P_W-1:HALF] + add_carry[P_W-1:HALF] + (P_W - HALF)'(1);
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       o_p <= {high[low[HALF]], low[HALF-1:0]};
     end
   end
+
+`ifndef SYNTHESIS
+  initial begin
+    if (STAGES != 2 && STAGES != 3) $fatal(1, "mbf_delay_mul: STAGES must be 2 or 3");
+  end
+`endif
 
 endmodule

@@ -40,7 +40,7 @@ module mbf_delay_setup
 );
 
   localparam int SCALE_LATENCY = 2;
-  localparam int MUL_LATENCY = 2;
+  localparam int MUL_LATENCY = 3;
   localparam int ROOT_STAGES = DIST_W / 2;
   localparam int CODE_W = COORD_W;
   localparam int SCALED_W = CODE_W + SCALE_W + 1;
@@ -61,7 +61,7 @@ module mbf_delay_setup
   localparam int DSUM_LO_W = DSUM_W / 2;
   localparam int DSUM_HI_W = DSUM_W - DSUM_LO_W;
 
-  // Slot pipeline: scale (2), difference (1), products (2), sums (2),
+  // Slot pipeline: scale (2), difference (1), products (3), sums (2),
   // root (8), fraction (3), total (1)
   localparam int DIFF_STAGE = SCALE_LATENCY + 1;
   localparam int SUM_STAGE = DIFF_STAGE + MUL_LATENCY + ADD_LATENCY;
@@ -196,8 +196,9 @@ module mbf_delay_setup
 
     // Squared distance and its first difference
     mbf_delay_mul #(
-        .A_W(POS_W),
-        .B_W(POS_W)
+        .A_W   (POS_W),
+        .B_W   (POS_W),
+        .STAGES(MUL_LATENCY)
     ) u_sq_x (
         .i_clk(i_clk),
         .i_en (1'b1),
@@ -207,8 +208,9 @@ module mbf_delay_setup
     );
 
     mbf_delay_mul #(
-        .A_W(POS_W),
-        .B_W(POS_W)
+        .A_W   (POS_W),
+        .B_W   (POS_W),
+        .STAGES(MUL_LATENCY)
     ) u_sq_z (
         .i_clk(i_clk),
         .i_en (1'b1),
@@ -218,8 +220,9 @@ module mbf_delay_setup
     );
 
     mbf_delay_mul #(
-        .A_W(POS_W),
-        .B_W(SVEC_W)
+        .A_W   (POS_W),
+        .B_W   (SVEC_W),
+        .STAGES(MUL_LATENCY)
     ) u_dot_x (
         .i_clk(i_clk),
         .i_en (1'b1),
@@ -229,8 +232,9 @@ module mbf_delay_setup
     );
 
     mbf_delay_mul #(
-        .A_W(POS_W),
-        .B_W(SVEC_W)
+        .A_W   (POS_W),
+        .B_W   (SVEC_W),
+        .STAGES(MUL_LATENCY)
     ) u_dot_z (
         .i_clk(i_clk),
         .i_en (1'b1),
