@@ -409,20 +409,21 @@ carry chain.
      - p_x and p_z, split multipliers (step 1)
    * - S3
      - d_x and d_z (step 2)
-   * - S4 to S5
-     - d_x^2, d_z^2, d_x su_x and d_z su_z, split multipliers
-   * - S6
+   * - S4 to S6
+     - d_x^2, d_z^2, d_x su_x and d_z su_z, split multipliers with their
+       carry-save sum registered ahead of the final carry chain
+   * - S7
      - Lower and upper halves of the two sums of steps 3 and 4. The upper
        half is formed for both carries of the lower one, and the saturation
        test of Q0 is made on both forms. The dot product sum takes cq above
        its rounding bit in one carry-save level.
-   * - S7
+   * - S8
      - The carry of each lower half selects its upper half, giving Q0 and dQ0
-   * - S8 to S15
+   * - S9 to S16
      - Square root, two result bits per stage (steps 5 and 6)
-   * - S16 to S18
+   * - S17 to S19
      - Fraction of the distance (section 4.5)
-   * - S19
+   * - S20
      - Delay sum and pointer of the first output sample, result registers
 
 The state (E0, dQ0, D0) of every channel and of the source is written to the
@@ -501,9 +502,9 @@ is done.
 A setup takes 16 line-table reads, one decode cycle, 12 cycles of beam
 constants (two multipliers, one operation per cycle, eight more for the
 plane-wave terms run during the sweep), 64 geometry reads and the setup
-pipeline of 19 cycles (section 4.3). The line table returns its data two
+pipeline of 20 cycles (section 4.3). The line table returns its data two
 cycles after a grant. With grants in the cycle of each request, o_setup_done
-pulses 121 cycles after the request was taken, within the budget of 128
+pulses 122 cycles after the request was taken, within the budget of 128
 cycles. Every cycle without a grant adds one cycle.
 
 4.8 Accuracy and valid ranges
