@@ -15,22 +15,12 @@ set_clock_uncertainty $clock_margin [get_clocks clk]
 # ----------------------------------------------------------------------------
 # Ports
 # ----------------------------------------------------------------------------
-# Every input but the clock and reset is data, so the same file constrains the
-# top and each unit synthesized alone
-set reset_port  [get_ports -quiet i_rst_n]
-set data_inputs [delete_from_list [all_inputs -no_clocks] $reset_port]
-
-set_input_delay  -clock clk -max $input_max  $data_inputs
-set_input_delay  -clock clk -min $input_min  $data_inputs
+# Every input but the clock is data, the reset included, so the same file
+# constrains the top and each unit synthesized alone
+set_input_delay  -clock clk -max $input_max  [all_inputs -no_clocks]
+set_input_delay  -clock clk -min $input_min  [all_inputs -no_clocks]
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
-
-# Reset is a synchronous data input but reaches every register unbuffered
-# before placement, so it is timed like the other inputs with half the budget
-if {[llength $reset_port] > 0} {
-  set_input_delay -clock clk -max [expr {$clock_period / 2}] $reset_port
-  set_input_delay -clock clk -min $input_min $reset_port
-}
 
 # ----------------------------------------------------------------------------
 # Internal ports
@@ -44,12 +34,11 @@ set unit_cycle [expr {$clock_period - $clock_margin}]
 
 # Line-table word 0, mbf_regs to mbf_seq and on to mbf_lctx. In make synth
 # the word leaves mbf_regs at 9.16 ns, the sequencer's decision takes 3.88 ns
-# and the line context 1.15 ns with setup. The unit layout of mbf_regs needs
-# 11.03 ns, so 4.0 ns are left after it and split 3.09 / 0.91 ns in the same
-# proportion as the two receiving units take in make synth.
-set lt_word_out   4.0
+# and the line context 1.15 ns with setup, 14.19 ns in all. Each unit gets
+# the same share of the cycle as it takes of that path.
+set lt_word_out   5.43
 set lt_word_in    [expr {$unit_cycle - $lt_word_out}]
-set alloc_out     0.91
+set alloc_out     1.24
 set alloc_in      [expr {$unit_cycle - $alloc_out}]
 
 if {[llength [get_ports -quiet o_seq_lt_rdata*]] > 0} {

@@ -234,11 +234,14 @@ module mbf_tb_top
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
+  // Returns at the last edge of the block's reset, which comes one edge after
+  // the port is first sampled high
   task automatic apply_reset(int cycles = 8);
     @(posedge clk);
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
+    @(posedge clk);
   endtask
 
   // --------------------------------------------------------------------------
@@ -571,9 +574,21 @@ module mbf_tb_top
   // --------------------------------------------------------------------------
   // Reset-time checks
   // --------------------------------------------------------------------------
+  // The DUT's reset register holds its power-up value until the first edge
+  // loads the port, so the DUT's own assertions start after that edge
+  initial begin
+    $assertoff(0, u_dut);
+    @(posedge clk);
+    @(negedge clk);
+    $asserton(0, u_dut);
+  end
+
+  // The block acts on the port one edge after sampling it, so the outputs are
+  // quiet in every cycle that starts at one of the edges from the second that
+  // samples it low to the first that samples it high
   property p_quiet_in_reset;
-    @(posedge clk) disable iff (cycle < 3) $past(
-        !rst_n
+    @(posedge clk) disable iff (cycle < 4) $past(
+        !rst_n, 2
     ) |-> (!pready && !pslverr && !awvalid && !wvalid && !bready && !irq);
   endproperty
   a_quiet_in_reset :
