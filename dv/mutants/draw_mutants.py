@@ -44,7 +44,7 @@ UNITS = {
     "sum":   ("sum",       ["sum"]),
     "tap":   ("tap_delay", ["tap_delay"]),
 }
-NOT_UNITS = re.compile(r"^mbf_(top|ram_\w+|\w*pkg)\.sv$")
+NOT_UNITS = re.compile(r"^mbf_(top|reset|ram_\w+|\w*pkg)\.sv$")
 
 # ----------------------------------------------------------------------------
 # Control rule
