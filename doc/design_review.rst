@@ -299,3 +299,60 @@ tests that now cover it.
      - Low
      - The tracker and the pair take the block reset for their assertions.
      - ``delay`` unit test from random start state
+   * - B-11
+     - A trigger rejected as BUSY while all 16 tags are held by lines past
+       the firing queue finds no queued context to count it and is lost
+       without a descriptor.
+     - Serious
+     - The sequencer keeps a BUSY run of its own and queues it as a run
+       item with cause BUSY as soon as a tag is free, ahead of the next
+       decision, so every trigger of an enabled block is in exactly one
+       descriptor.
+     - ``seq`` unit test, proofs ``seq/order`` and ``seq/burst``,
+       ``top_storm_tags``, ``top_storm_tags_drain``, ``rel_storm_tags``,
+       ``rel_storm_tags_token``
+   * - B-12
+     - A trigger in every cycle keeps the sequencer's walk reads ahead of
+       line setup on the line-table port, so setup runs past its budget
+       of 128 cycles while the budget assertion counts only granted
+       cycles.
+     - Serious
+     - Setup reads take the line table ahead of the sequencer. The intake
+       holds 20 triggers, and a trigger that finds it full extends a BUSY
+       run without a walk step. The setup assertion counts every cycle.
+     - ``seq`` and ``delay`` unit tests, ``top_storm_sustained``
+   * - B-13
+     - During a storm the sequencer asks for the line table in every
+       cycle, so a register write to the table waits for the whole storm
+       against the bound of the interface specification.
+     - Medium
+     - The sequencer pauses for a register access that has waited four
+       cycles. Line-table waits are at most 20 for a write and 22 for a
+       read.
+     - ``regs`` unit test, ``top_storm_walk_write``
+   * - B-14
+     - A BUSY reject decided in the cycle before an allocation never
+       reaches the context of the line that carries its run, so one
+       trigger is missing from the descriptors at every line taken during
+       a storm.
+     - Serious
+     - The run offered to the context store includes the reject of the
+       same cycle.
+     - ``top_storm_sustained``, ``top_storm_tags_drain``
+   * - B-15
+     - In a build with fewer than 64 channels, lane-map words past the
+       channel count read as unknown.
+     - Low
+     - Bytes of channels past the count read as zero and ignore writes,
+       and so do their dead-mask bits.
+     - ``regs_ch8`` unit test
+   * - B-16
+     - The reset port reaches logic in combinational terms, so the worst
+       paths of the block start at the port and cross the delay engine,
+       the register file and the sequencer in one cycle.
+     - Medium
+     - The reset enters through a register per unit, and no logic uses it
+       in a combinational term. The reset port is timed like any other
+       input.
+     - ``top_reg_reset``, ``top_apb_after_reset``, ``top_reset_mid``,
+       ``top_reset_axi_burst``, ``top_random_1`` to ``top_random_4``
