@@ -217,7 +217,7 @@ the line ahead of it is taken at the front, and its setup is done at most 128
 cycles after it leaves, at any trigger rate. Setup reads take the line table
 ahead of the sequencer and the register bus, and the geometry memory ahead of
 the register bus, so every setup read is granted in its request cycle and
-setup takes 121 cycles. The bound of 128 cycles counts every cycle from the
+setup takes 122 cycles. The bound of 128 cycles counts every cycle from the
 cycle in which the line leaves the queue to the cycle in which its setup is
 done.
 
@@ -321,17 +321,16 @@ Neither register access nor the sequencer delays a line setup. The assertions
 ``a_geo_precedence`` and ``a_walk_write_held`` of ``mbf_regs_ram`` check
 these rules in every simulation.
 
-No transfer is accepted while the block is in reset. PREADY and PSLVERR stay
-low during reset and in the cycle in which it ends, and an access whose setup
-phase falls in the first cycle after reset is served normally. The table
-memories take no request from the register bus from the first clock edge of
-reset up to and including the first cycle after reset. A line-table or
-geometry-table write whose setup phase falls in that first cycle therefore
-asks for the port from its first access cycle, which can add one wait state
-to the bounds above. The memories are not reset, so a table write whose
-setup phase falls in the first cycle of reset can still be written to the
-memory. PRDATA is zero except in the cycle in which PREADY ends a read
-without error.
+No transfer is accepted while the block is in reset (section 3). PREADY
+and PSLVERR are low in every cycle that starts at the edges A + 1 to B, and
+an access whose setup phase is sampled at edge B + 1 is served normally. The
+table memories take no request from the register bus at the edges A + 1 to
+B + 1. A line-table or geometry-table write whose setup phase is sampled at
+edge B + 1 therefore asks for the port from its first access cycle, which
+can add one wait state to the bounds above. The memories are not reset, so a
+table write in flight at edge A + 1 can still reach the memory, as section 3
+states for the word it addresses. PRDATA is zero except in the cycle in
+which PREADY ends a read without error.
 
 5.2.2 Errors
 ~~~~~~~~~~~~
@@ -658,7 +657,7 @@ not kept, and two cycles after reset, after a WALK_POS write, and after a
 register write to word 0 of the walk entry that lands in a cycle without a
 decision. It also waits while a line setup reads the line table. Those are 16
 consecutive cycles per setup, so decisions stop for at most 17 cycles and then
-go on one per cycle. Setups start at least 121 cycles apart, and the firing
+go on one per cycle. Setups start at least 122 cycles apart, and the firing
 queue does not move while a setup reads the table. A decision further waits one
 cycle whenever the sequencer queues a run item of its own (section 6.5), and
 while the sequencer pauses for a register access to the line table that has
@@ -1124,7 +1123,7 @@ remaining 1 to 16 words. A burst is aligned to 256 bytes and never crosses a
 the line's end, so data of a long line flows while the line is still arriving.
 At most eight transactions are outstanding (address issued, response not yet
 received). Write data follows the order of the addresses and may be presented
-before its address. BREADY is high from the first cycle after reset. Write
+before its address. BREADY is high from edge B + 1 of section 3 on. Write
 responses are expected in issue order, since all transactions use one ID. An
 OKAY or EXOKAY response is a success, SLVERR or DECERR an error.
 
