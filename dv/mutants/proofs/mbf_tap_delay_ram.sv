@@ -1,9 +1,10 @@
 // ============================================================================
-// mbf_tap_delay_ram.sv : tap delay at the latency of the top
+// mbf_tap_delay_ram.sv : tap delay built as its RAM line
 // ============================================================================
 
-// The default latency builds the flop line, so the proof of a mutant on the
-// RAM line takes the delay at the latency that mbf_top gives it.
+// The latencies of mbf_top and the default build the flop line, so the proof
+// of a mutant on the RAM line takes the latency at which the unit test
+// checks that line.
 module mbf_tap_delay_ram
   import mbf_pkg::*;
 (
@@ -17,7 +18,7 @@ module mbf_tap_delay_ram
     output ring_sample_t [NUM_TAP_CHANNELS-1:0] o_samples
 );
 
-  localparam int LATENCY = ROT_LATENCY + SUM_LATENCY + BFILT_LATENCY + COMP_LATENCY;
+  localparam int LATENCY = 100;
 
   mbf_tap_delay #(
       .LATENCY(LATENCY)
