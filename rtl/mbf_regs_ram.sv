@@ -31,13 +31,14 @@ module mbf_regs_ram
     output logic                               o_geo_gnt,
     output logic                               o_geo_rvalid,
     output element_t                           o_geo_rdata,
-    // Sequencer word 0 port, both banks, after the delay engine
+    // Sequencer word 0 port, both banks, data two cycles after the grant
     input  logic                               i_seq_lt_req,
     input  line_index_t                        i_seq_lt_index,
     output logic                               o_seq_lt_gnt,
     output logic                               o_seq_yield,
     output logic        [           1:0][63:0] o_seq_lt_rdata,
     output logic                               o_seq_lt_written,
+    output line_index_t                        o_seq_lt_written_index,
     output logic        [           1:0][63:0] o_seq_entry0
 );
 
@@ -92,11 +93,12 @@ module mbf_regs_ram
   logic [63:0]                lt_wmask;
   logic                       lt_bank_r;
   logic                       lt_read_r;
-  logic                       walk_write;
+  logic                       word0_write;
 
-  // A write to word 0 of the walk entry makes the sequencer read again. Such
-  // a write waits while the delay engine reads the line table.
-  assign walk_write = i_apb_we && (apb_index == i_seq_lt_index) && (apb_word == '0);
+  // A write to word 0 of an entry that the sequencer holds makes it read
+  // again. Such writes wait while the delay engine reads the line table, so
+  // that the new read is not refused.
+  assign word0_write = i_apb_we && (apb_word == '0);
 
   // Setup reads are never refused, so setup time does not depend on the
   // trigger rate. The register bus stays off the table while the sequencer
@@ -104,7 +106,7 @@ module mbf_regs_ram
   assign o_lt_gnt = i_lt_req;
   assign o_seq_lt_gnt = i_seq_lt_req && !i_lt_req;
   assign lt_apb_gnt = i_apb_req && !i_apb_geo && !i_seq_lt_req
-      && !(o_lt_gnt && (i_lt_bank == apb_bank)) && !(walk_write && i_lt_req);
+      && !(o_lt_gnt && (i_lt_bank == apb_bank)) && !(word0_write && i_lt_req);
   // A register access to the line table that has waited four cycles makes
   // the sequencer pause its reads, so that a trigger storm cannot hold the
   // register bus past its wait-state bound.
@@ -189,20 +191,44 @@ module mbf_regs_ram
   end
 
   // --------------------------------------------------------------------------
-  // Sequencer word 0: writes to the walk entry are forwarded
+  // Sequencer word 0, registered
   // --------------------------------------------------------------------------
-  // A write granted in the sequencer's read-data cycle lands after the read,
-  // so it is merged into the data the sequencer captures. Writes elsewhere in
-  // the table cannot change its prefetch and are not reported.
-  logic [1:0] seq_hit;
+  // A write granted in the cycle in which the sequencer's read data leaves the
+  // macro lands after the read, so it is merged into the registered word.
+  // Every word 0 write is reported one cycle later with its index, and the
+  // sequencer drops any older copy of that entry it holds.
+  logic              seq_read_r;
+  line_index_t       seq_index_r;
+  logic        [1:0] seq_hit;
 
-  for (genvar b = 0; b < 2; b++) begin : g_seq_word
-    assign seq_hit[b] = lt_we[b] && (apb_index == i_seq_lt_index) && (apb_word == '0);
-    assign o_seq_lt_rdata[b] = seq_hit[b] ? ((lt_rdata[b] & ~lt_wmask) | (lt_wdata & lt_wmask))
-        : lt_rdata[b];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seq_read_r             <= 1'b0;
+      o_seq_lt_written       <= 1'b0;
+      o_seq_lt_written_index <= '0;
+    end else begin
+      seq_read_r             <= o_seq_lt_gnt;
+      o_seq_lt_written       <= lt_apb_gnt && word0_write;
+      o_seq_lt_written_index <= apb_index;
+    end
   end
 
-  assign o_seq_lt_written = seq_hit[0] || seq_hit[1];
+  always_ff @(posedge i_clk) begin
+    if (o_seq_lt_gnt) begin
+      seq_index_r <= i_seq_lt_index;
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_seq_word
+    assign seq_hit[b] = lt_we[b] && (apb_index == seq_index_r) && (apb_word == '0);
+
+    always_ff @(posedge i_clk) begin
+      if (seq_read_r) begin
+        o_seq_lt_rdata[b] <= seq_hit[b] ? ((lt_rdata[b] & ~lt_wmask) | (lt_wdata & lt_wmask))
+            : lt_rdata[b];
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Geometry: both banks share one position and one normal memory
@@ -376,11 +402,11 @@ module mbf_regs_ram
   else $error("mbf_regs_ram: delay engine geometry read refused");
 
   property p_walk_write_held;
-    @(posedge i_clk) disable iff (!i_rst_n) o_seq_lt_written |-> !i_lt_req;
+    @(posedge i_clk) disable iff (!i_rst_n) (lt_apb_gnt && word0_write) |-> !i_lt_req;
   endproperty
   a_walk_write_held :
   assert property (p_walk_write_held)
-  else $error("mbf_regs_ram: walk-entry write landed during a delay engine read");
+  else $error("mbf_regs_ram: word 0 write landed during a delay engine read");
 
   property p_write_single;
     @(posedge i_clk) disable iff (!i_rst_n) !(lt_we[0] && lt_we[1]);

@@ -32,13 +32,14 @@ module mbf_seq
     output logic                                o_alloc,
     output line_ctx_t                           o_alloc_ctx,
     output line_event_t                         o_event,
-    // Line-table word 0 of both banks, data one cycle after the request
+    // Line-table word 0 of both banks, data two cycles after the grant
     output logic                                o_seq_lt_req,
     output line_index_t                         o_seq_lt_index,
     input  logic                                i_seq_lt_gnt,
     input  logic                                i_seq_yield,
     input  logic        [            1:0][63:0] i_seq_lt_rdata,
     input  logic                                i_seq_lt_written,
+    input  line_index_t                         i_seq_lt_written_index,
     input  logic        [            1:0][63:0] i_seq_entry0,
     // Banks
     input  bank_set_t                           i_bank_active,
@@ -243,85 +244,198 @@ module mbf_seq
     end
   endfunction
 
-  line_index_t             walk_r;
-  line_index_t             walk_nxt;
-  line_index_t             walk_ahead;
-  line_index_t             restart_position;
-  logic                    read_valid_r;
-  line_index_t             read_index_r;
-  logic                    hold_valid_r;
-  logic        [1:0][63:0] hold_word_r;
-  logic                    one_valid_r;
-  line_index_t             one_index_r;
-  logic        [1:0][63:0] one_word_r;
-  logic                    read_hit;
-  logic                    one_hit;
-  logic        [1:0][63:0] walk_word;
-  logic                    word_ready;
+  localparam int STREAM_WORDS = 2;
 
-  // Every decision reads the entry after the walk position, which is where
-  // the walk goes unless the decision restarts it, so the next decision takes
-  // its word straight from the table output. The read address never depends
-  // on the read data, which keeps the table path free of loops. The restart
-  // target is kept from the last decision made there, valid while the
-  // sequencer has asked to read in every cycle since, because the table takes
-  // writes only in cycles without a sequencer request.
+  line_index_t                                walk_r;
+  line_index_t                                walk_nxt;
+  line_index_t                                walk_ahead;
+  line_index_t                                restart_position;
+  line_index_t                                restart_second;
+  logic                                       restart;
+  logic        [STREAM_WORDS-1:0]             buffer_valid_r;
+  line_index_t [STREAM_WORDS-1:0]             buffer_index_r;
+  logic        [STREAM_WORDS-1:0][ 1:0][63:0] buffer_word_r;
+  logic        [STREAM_WORDS-1:0]             flight_valid_r;
+  line_index_t [STREAM_WORDS-1:0]             flight_index_r;
+  line_index_t                                fetch_r;
+  logic        [STREAM_WORDS-1:0]             restart_valid_r;
+  line_index_t [STREAM_WORDS-1:0]             restart_index_r;
+  logic        [STREAM_WORDS-1:0][ 1:0][63:0] restart_word_r;
+  logic                                       arrival;
+  logic                                       written_hit;
+  logic                                       head_valid;
+  line_index_t                                head_index;
+  logic        [             1:0]             owned;
+  logic                                       stream_flush;
+  logic                                       frame_changed;
+  logic        [  LINE_INDEX_W:0]             frame_length_r;
+  logic                                       fetch;
+  line_index_t                                fetch_index;
+  logic        [             1:0][63:0]       walk_word;
+  logic                                       word_ready;
+  line_index_t [STREAM_WORDS-1:0]             restart_target;
+  logic        [STREAM_WORDS-1:0]             restart_kept;
+  logic        [STREAM_WORDS-1:0]             restart_ready;
+  logic        [STREAM_WORDS-1:0][ 1:0][63:0] restart_word;
+  logic                                       restart_first_ready;
+  logic                                       restart_second_ready;
+
+  // The word of the walk entry arrives two cycles after its read, so the
+  // sequencer keeps a stream of the next two entries of the walk, read or
+  // in flight, and reads the entry after them as it decides. Read addresses
+  // never depend on read data. A restart needs the words of next(0) and
+  // next(next(0)), which are kept from the last decisions made there until a
+  // write to word 0 of their entry is reported.
   assign walk_ahead       = following(walk_r, i_cfg.frame_length);
   assign restart_position = following('0, i_cfg.frame_length);
-  assign read_hit         = read_valid_r && (read_index_r == walk_r);
-  assign one_hit          = one_valid_r && (one_index_r == walk_r);
+  assign restart_second   = following(restart_position, i_cfg.frame_length);
+  assign restart_target   = {restart_second, restart_position};
+
+  // Stream head
+  assign arrival          = flight_valid_r[STREAM_WORDS-1];
 
   always_comb begin
-    if (read_hit) begin
-      walk_word = i_seq_lt_rdata;
-    end else if (hold_valid_r) begin
-      walk_word = hold_word_r;
-    end else begin
-      walk_word = one_word_r;
+    written_hit = 1'b0;
+    for (int w = 0; w < STREAM_WORDS; w++) begin
+      if (buffer_valid_r[w] && (buffer_index_r[w] == i_seq_lt_written_index)) begin
+        written_hit = i_seq_lt_written;
+      end
     end
   end
 
-  assign word_ready     = read_hit || hold_valid_r || one_hit;
-  assign o_seq_lt_req   = decide || (!word_ready && !i_seq_yield);
-  assign o_seq_lt_index = decide ? walk_ahead : walk_r;
+  assign head_valid = buffer_valid_r[0] || arrival;
+  assign head_index = buffer_valid_r[0] ? buffer_index_r[0] : flight_index_r[STREAM_WORDS-1];
+  assign walk_word = buffer_valid_r[0] ? buffer_word_r[0] : i_seq_lt_rdata;
 
-  // A write to word 0 of the walk entry in the read-data cycle is merged into
-  // the data by the register file. One that lands on a held word forces a new
-  // read.
+  // A held word older than a write to its entry, a new frame length or a
+  // head that is not the walk entry empties the stream, which then reads
+  // again from the walk position.
+  assign frame_changed = (i_cfg.frame_length != frame_length_r);
+  assign stream_flush = written_hit || frame_changed || (head_valid && (head_index != walk_r));
+  assign word_ready = head_valid && !stream_flush;
+
+  always_comb begin
+    owned = '0;
+    for (int w = 0; w < STREAM_WORDS; w++) begin
+      owned = owned + 2'(buffer_valid_r[w]) + 2'(flight_valid_r[w]);
+    end
+  end
+
+  // Restart targets, also from a decision made there now
+  for (genvar w = 0; w < STREAM_WORDS; w++) begin : g_restart
+    assign restart_kept[w] = restart_valid_r[w]
+        && (restart_index_r[w] == restart_target[w])
+        && !(i_seq_lt_written && (i_seq_lt_written_index == restart_target[w]));
+    assign restart_ready[w] = (walk_r == restart_target[w]) || restart_kept[w];
+    assign restart_word[w] = (walk_r == restart_target[w]) ? walk_word : restart_word_r[w];
+  end
+
+  assign restart_first_ready = restart_ready[0];
+  assign restart_second_ready = restart_ready[0] && restart_ready[1];
+
+  // Read ahead
+  assign fetch = decide || (!i_seq_yield && (stream_flush || (owned < 2'(STREAM_WORDS))));
+  assign fetch_index = stream_flush ? walk_r : fetch_r;
+  assign o_seq_lt_req = fetch;
+  assign o_seq_lt_index = fetch_index;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_valid_r <= 1'b0;
-      read_index_r <= '0;
-      hold_valid_r <= 1'b0;
-      one_valid_r  <= 1'b0;
-      one_index_r  <= '0;
+      buffer_valid_r  <= '0;
+      buffer_index_r  <= '0;
+      flight_valid_r  <= '0;
+      flight_index_r  <= '0;
+      fetch_r         <= '0;
+      restart_valid_r <= '0;
+      restart_index_r <= '0;
     end else if (i_walk_we) begin
-      read_valid_r <= 1'b0;
-      hold_valid_r <= 1'b0;
-      one_valid_r  <= 1'b0;
+      buffer_valid_r  <= '0;
+      flight_valid_r  <= '0;
+      fetch_r         <= i_walk_wdata;
+      restart_valid_r <= '0;
     end else begin
-      read_valid_r <= o_seq_lt_req && i_seq_lt_gnt;
-      read_index_r <= o_seq_lt_index;
-      if (decide) begin
-        hold_valid_r <= (walk_nxt == walk_r);
+      // In flight
+      flight_valid_r[0] <= fetch && i_seq_lt_gnt && !(decide && restart);
+      flight_index_r[0] <= fetch_index;
+      flight_valid_r[1] <= flight_valid_r[0] && !stream_flush && !(decide && restart);
+      flight_index_r[1] <= flight_index_r[0];
+      if (fetch && i_seq_lt_gnt) begin
+        fetch_r <= following(fetch_index, i_cfg.frame_length);
       end else begin
-        hold_valid_r <= read_hit || (hold_valid_r && !i_seq_lt_written);
+        fetch_r <= fetch_index;
       end
-      if (decide && (walk_r == restart_position)) begin
-        one_valid_r <= 1'b1;
-        one_index_r <= walk_r;
-      end else if (!o_seq_lt_req) begin
-        one_valid_r <= 1'b0;
+
+      // Held words, oldest first
+      if (stream_flush) begin
+        buffer_valid_r <= '0;
+      end else if (decide && restart) begin
+        buffer_valid_r[0] <= restart_first_ready;
+        buffer_index_r[0] <= restart_position;
+        buffer_valid_r[1] <= restart_second_ready;
+        buffer_index_r[1] <= restart_second;
+        if (!restart_first_ready) begin
+          fetch_r <= restart_position;
+        end else if (!restart_second_ready) begin
+          fetch_r <= restart_second;
+        end else begin
+          fetch_r <= following(restart_second, i_cfg.frame_length);
+        end
+      end else if (buffer_valid_r[0]) begin
+        if (decide) begin
+          buffer_valid_r[0] <= buffer_valid_r[1] || arrival;
+          buffer_index_r[0] <= buffer_valid_r[1] ? buffer_index_r[1] : flight_index_r[1];
+          buffer_valid_r[1] <= buffer_valid_r[1] && arrival;
+          buffer_index_r[1] <= flight_index_r[1];
+        end else if (arrival) begin
+          buffer_valid_r[1] <= 1'b1;
+          buffer_index_r[1] <= flight_index_r[1];
+        end
+      end else begin
+        buffer_valid_r[0] <= arrival && !decide;
+        buffer_index_r[0] <= flight_index_r[1];
+      end
+
+      // Restart targets
+      for (int w = 0; w < STREAM_WORDS; w++) begin
+        if (decide && (walk_r == restart_target[w])) begin
+          restart_valid_r[w] <= 1'b1;
+          restart_index_r[w] <= walk_r;
+        end else if (i_seq_lt_written && (i_seq_lt_written_index == restart_index_r[w])) begin
+          restart_valid_r[w] <= 1'b0;
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (decide || read_hit) begin
-      hold_word_r <= walk_word;
+    if (!i_rst_n) begin
+      frame_length_r <= '0;
+    end else begin
+      frame_length_r <= i_cfg.frame_length;
     end
-    if (decide && (walk_r == restart_position)) begin
-      one_word_r <= walk_word;
+  end
+
+  // Word storage needs no reset, the valid bits guard it
+  always_ff @(posedge i_clk) begin
+    if (!stream_flush) begin
+      if (decide && restart) begin
+        buffer_word_r[0] <= restart_word[0];
+        buffer_word_r[1] <= restart_word[1];
+      end else if (buffer_valid_r[0]) begin
+        if (decide) begin
+          buffer_word_r[0] <= buffer_valid_r[1] ? buffer_word_r[1] : i_seq_lt_rdata;
+        end
+        if (arrival) begin
+          buffer_word_r[1] <= i_seq_lt_rdata;
+        end
+      end else begin
+        buffer_word_r[0] <= i_seq_lt_rdata;
+      end
+    end
+    for (int w = 0; w < STREAM_WORDS; w++) begin
+      if (decide && (walk_r == restart_target[w])) begin
+        restart_word_r[w] <= walk_word;
+      end
     end
   end
 
@@ -342,7 +456,6 @@ module mbf_seq
   line_entry_t                       entry_walk;
   line_entry_t                       entry_zero;
   line_entry_t                       entry_used;
-  logic                              restart;
   logic                              mismatch;
   logic                              aliased;
   line_index_t                       index;

@@ -141,6 +141,7 @@ module mbf_top
   logic                                        seq_yield;
   logic [1:0][63:0]                            seq_lt_rdata;
   logic                                        seq_lt_written;
+  line_index_t                                 seq_lt_written_index;
   logic [1:0][63:0]                            seq_entry0;
   bank_set_t                                   bank_active;
   bank_set_t                                   swap_pending;
@@ -195,6 +196,7 @@ module mbf_top
       .o_seq_yield     (seq_yield),
       .o_seq_lt_rdata  (seq_lt_rdata),
       .o_seq_lt_written(seq_lt_written),
+      .o_seq_lt_written_index(seq_lt_written_index),
       .o_seq_entry0    (seq_entry0),
       .o_bank_active   (bank_active),
       .o_swap_pending  (swap_pending),
@@ -235,6 +237,7 @@ module mbf_top
       .i_seq_yield     (seq_yield),
       .i_seq_lt_rdata  (seq_lt_rdata),
       .i_seq_lt_written(seq_lt_written),
+      .i_seq_lt_written_index(seq_lt_written_index),
       .i_seq_entry0    (seq_entry0),
       .i_bank_active   (bank_active),
       .i_swap_pending  (swap_pending),

@@ -32,6 +32,7 @@ module mbf_seq_checker
     input logic        [            2:0] i_queue_count,
     // Decision strobe inside the sequencer
     input logic                          i_decide,
+    input logic                          i_frame_changed,
     input logic                          i_carry,
     // Request to follow, and high while the stimulus keeps the interface
     // rules under which no trigger is lost
@@ -191,7 +192,7 @@ module mbf_seq_checker
   logic waiting;
 
   assign waiting = (intake_count != '0) && !i_decide && !i_seq_lt_written && !i_walk_we
-      && !(i_seq_lt_req && !i_seq_lt_gnt) && !i_seq_yield && !run_push;
+      && !i_frame_changed && !(i_seq_lt_req && !i_seq_lt_gnt) && !i_seq_yield && !run_push;
 
   property p_decide_bound;
     @(posedge i_clk) disable iff (!i_rst_n) waiting ##1 waiting |=> !waiting;

@@ -19,6 +19,7 @@ module mbf_seq_formal
     input line_tag_t                           i_free_tag,
     input logic        [            1:0][63:0] i_seq_lt_rdata,
     input logic                                i_seq_lt_written,
+    input line_index_t                         i_seq_lt_written_index,
     input logic        [            1:0][63:0] i_seq_entry0,
     input bank_set_t                           i_bank_active,
     input bank_set_t                           i_swap_pending,
@@ -70,6 +71,7 @@ module mbf_seq_formal
       .i_seq_yield     (i_seq_yield),
       .i_seq_lt_rdata  (i_seq_lt_rdata),
       .i_seq_lt_written(i_seq_lt_written),
+      .i_seq_lt_written_index(i_seq_lt_written_index),
       .i_seq_entry0    (i_seq_entry0),
       .i_bank_active   (i_bank_active),
       .i_swap_pending  (i_swap_pending),
@@ -315,8 +317,12 @@ module mbf_seq_formal
       a_decide_bound : assert (decide_wait_r <= 2'd2);
       a_track_offered : assert (!tracked_r || req_valid);
       a_track_bound : assert (!tracked_r || (ready_wait_r <= 3'd3));
-      h_fetch_first : assert ((decide_wait_r != 2'd1) || u_dut.word_ready);
-      h_fetch_second : assert (decide_wait_r != 2'd2);
+      h_fetch_first :
+      assert ((decide_wait_r != 2'd1) || u_dut.head_valid || u_dut.flight_valid_r[0]
+              || (u_dut.o_seq_lt_req && i_seq_lt_gnt));
+      h_fetch_second : assert ((decide_wait_r != 2'd2) || u_dut.head_valid);
+      h_stream_owned : assert (u_dut.owned <= 2'd2);
+      h_stream_order : assert (!u_dut.buffer_valid_r[1] || u_dut.buffer_valid_r[0]);
       h_track_ahead : assert (!tracked_r || (ahead_r < queue_count));
       h_track_wait : assert (!tracked_r || ((4'(ready_wait_r) + 4'(ahead_r)) <= 4'd3));
     end
@@ -325,7 +331,8 @@ module mbf_seq_formal
   // --------------------------------------------------------------------------
   // Triggers at any rate are all decided under the interface rules
   // --------------------------------------------------------------------------
-  // The table takes no write in a cycle in which the sequencer reads it, the
+  // The table takes no write in a cycle in which the sequencer reads it (the
+  // write is flagged in the cycle after it lands), the
   // walk is written only while disabled and the enable rises at least three
   // cycles after a walk write, every read of the sequencer is granted
   // without a pause, so no line setup reads the table, and a free tag is
@@ -334,9 +341,11 @@ module mbf_seq_formal
   if (LOSSLESS) begin : g_lossless
     logic [           1:0] walk_age_r;
     logic [LINE_INDEX_W:0] frame_length_r;
+    logic                  seq_lt_req_r;
 
     always_ff @(posedge i_clk) begin
       frame_length_r <= i_cfg.frame_length;
+      seq_lt_req_r   <= seq_lt_req;
       if (!i_rst_n) begin
         walk_age_r <= 2'd3;
       end else begin
@@ -346,7 +355,7 @@ module mbf_seq_formal
 
     always_comb begin
       if (i_rst_n) begin
-        assume (!(i_seq_lt_written && seq_lt_req));
+        assume (!(i_seq_lt_written && seq_lt_req_r));
         assume (!i_walk_we || !i_cfg.enable);
         assume (!i_cfg.enable || (walk_age_r >= 2'd2));
         assume (!i_cfg.enable || (i_cfg.frame_length == frame_length_r));
@@ -364,9 +373,7 @@ module mbf_seq_formal
                                || (walk_age_r != 2'd3));
         h_full_restart :
         assert ((intake_count != 5'd3) || !i_cfg.enable || (walk_age_r != 2'd3)
-                                 || (u_dut.one_valid_r
-                                     && (u_dut.one_index_r == u_dut.restart_position))
-                                 || (u_dut.read_hit && (u_dut.walk_r == u_dut.restart_position)));
+                                 || u_dut.restart_first_ready);
       end
     end
   end

@@ -11,7 +11,7 @@ module tb_mbf_seq_checker;
   localparam int PHASE = 4000;
   localparam int SATURATE = 70000;
   localparam int WATCHDOG = CYCLES + SATURATE + 1000;
-  localparam int INTAKE_DEPTH = 4;
+  localparam int INTAKE_DEPTH = 5;
 
   logic                                clk = 1'b0;
   logic                                rst_n;
@@ -34,6 +34,7 @@ module tb_mbf_seq_checker;
   line_index_t                         seq_lt_index;
   logic        [            1:0][63:0] seq_lt_rdata;
   logic                                seq_lt_written;
+  line_index_t                         seq_lt_written_index;
   logic        [            1:0][63:0] seq_entry0;
   bank_set_t                           bank_active;
   bank_set_t                           swap_pending;
@@ -75,6 +76,7 @@ module tb_mbf_seq_checker;
       .i_seq_yield     (seq_yield),
       .i_seq_lt_rdata  (seq_lt_rdata),
       .i_seq_lt_written(seq_lt_written),
+      .i_seq_lt_written_index(seq_lt_written_index),
       .i_seq_entry0    (seq_entry0),
       .i_bank_active   (bank_active),
       .i_swap_pending  (swap_pending),
@@ -115,6 +117,7 @@ module tb_mbf_seq_checker;
       .i_trigger_lost  (trigger_lost),
       .i_queue_count   (queue_count),
       .i_decide        (u_dut.decide),
+      .i_frame_changed (u_dut.frame_changed),
       .i_carry         (u_dut.carry),
       .i_track         (track),
       .i_lossless      (lossless)
@@ -212,7 +215,9 @@ module tb_mbf_seq_checker;
     seq_lt_rdata <= {random_word0(), random_word0()};
     seq_entry0   <= {random_word0(), random_word0()};
 
-    // The register file takes no table write while the sequencer reads
+    // The register file takes no table write while the sequencer reads, and
+    // flags a word 0 write in the cycle after it lands
+    seq_lt_written_index <= line_index_t'($urandom_range(3));
     if (mode == 2) begin
       seq_lt_written <= !seq_lt_req && ($urandom_range(3) == 0);
     end else begin
@@ -266,6 +271,7 @@ module tb_mbf_seq_checker;
     free_tag         = '0;
     seq_lt_rdata     = '0;
     seq_lt_written   = 1'b0;
+    seq_lt_written_index = '0;
     seq_lt_gnt       = 1'b1;
     seq_yield        = 1'b0;
     seq_entry0       = '0;

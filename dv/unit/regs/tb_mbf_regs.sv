@@ -138,6 +138,7 @@ module tb_mbf_regs;
   line_index_t                                     seq_lt_index;
   logic         [           1:0][            63:0] seq_lt_rdata;
   logic                                            seq_lt_written;
+  line_index_t                                     seq_lt_written_index;
   logic         [           1:0][            63:0] seq_entry0;
   bank_set_t                                       bank_active;
   bank_set_t                                       swap_pending;
@@ -193,8 +194,9 @@ module tb_mbf_regs;
       .o_seq_lt_gnt    (seq_lt_gnt),
       .o_seq_yield     (seq_yield),
       .o_seq_lt_rdata  (seq_lt_rdata),
-      .o_seq_lt_written(seq_lt_written),
-      .o_seq_entry0    (seq_entry0),
+      .o_seq_lt_written      (seq_lt_written),
+      .o_seq_lt_written_index(seq_lt_written_index),
+      .o_seq_entry0          (seq_entry0),
       .o_bank_active   (bank_active),
       .o_swap_pending  (swap_pending),
       .o_swap_frame    (swap_frame),
@@ -559,6 +561,10 @@ module tb_mbf_regs;
   bit                 geo_pending = 1'b0;
   bit                 seq_pending = 1'b0;
   line_index_t        seq_expected_index;
+  bit                 seq_arriving = 1'b0;
+  line_index_t        seq_arriving_index;
+  logic        [63:0] seq_arriving_word     [2];
+  logic        [63:0] seq_arriving_known    [2];
 
   // Setup traffic as the delay engine and the sequencer make it: 16
   // line-table words in a row, then 64 geometry records in a row, and a
@@ -778,17 +784,29 @@ module tb_mbf_regs;
           fail("geometry dead mismatch");
         geo_checks++;
       end
-      if (seq_pending) begin
+      // Sequencer word 0 is registered, two cycles after its grant
+      if (seq_arriving) begin
         for (int b = 0; b < 2; b++) begin
-          // A write landing in the data cycle is forwarded to the sequencer
-          if (line_write_open(1'(b), seq_expected_index, '0)) seq_expected_known[b] = '0;
-          if (((seq_lt_rdata[b] ^ seq_expected[b]) & seq_expected_known[b]) !== 0) begin
+          if (((seq_lt_rdata[b] ^ seq_arriving_word[b]) & seq_arriving_known[b]) !== 0) begin
             fail($sformatf(
-                 "sequencer word 0 bank %0d = %h, expected %h", b, seq_lt_rdata[b], seq_expected[b]
+                 "sequencer word 0 bank %0d = %h, expected %h",
+                 b,
+                 seq_lt_rdata[b],
+                 seq_arriving_word[b]
                  ));
           end
         end
         seq_checks++;
+      end
+      seq_arriving = seq_pending;
+      if (seq_pending) begin
+        seq_arriving_index = seq_expected_index;
+        for (int b = 0; b < 2; b++) begin
+          // A write landing in the macro's data cycle is merged into the word
+          if (line_write_open(1'(b), seq_expected_index, '0)) seq_expected_known[b] = '0;
+          seq_arriving_word[b]  = seq_expected[b];
+          seq_arriving_known[b] = seq_expected_known[b];
+        end
       end
       entry0_open = line_write_open(1'b0, '0, '0) || line_write_open(1'b1, '0, '0);
       if (!entry0_open && (seq_entry0 !== {entry0_model[1], entry0_model[0]})) begin
@@ -828,10 +846,11 @@ module tb_mbf_regs;
         end
       end
     end else begin
-      lt_pending  = 1'b0;
-      lt_granted  = 1'b0;
-      geo_pending = 1'b0;
-      seq_pending = 1'b0;
+      lt_pending   = 1'b0;
+      lt_granted   = 1'b0;
+      geo_pending  = 1'b0;
+      seq_pending  = 1'b0;
+      seq_arriving = 1'b0;
     end
   end
 
@@ -839,27 +858,36 @@ module tb_mbf_regs;
   // Sequencer word 0 with writes landing in its read-data cycle
   // --------------------------------------------------------------------------
   // A table write lands in the first cycle of its transfer without a
-  // sequencer request. Word 0 of the requested entry must show every write
-  // landed before the data cycle and the one landing in it.
-  logic [1:0][63:0] word0_model;
-  logic [1:0][63:0] word0_known;
-  bit               write_landed = 1'b0;
-  bit               seq_read_r = 1'b0;
-  int               merged_checks = 0;
-  int               written_pulses = 0;
+  // sequencer request. The registered word 0 of the requested entry must show
+  // every write landed before the macro's data cycle and the one landing in
+  // it. Every word 0 write is flagged one cycle after it lands, with its index.
+  logic        [1:0][63:0] word0_model;
+  logic        [1:0][63:0] word0_known;
+  logic        [1:0][63:0] word0_expected;
+  logic        [1:0][63:0] word0_expected_known;
+  bit                      write_landed = 1'b0;
+  bit                      seq_read_r = 1'b0;
+  bit                      seq_data_r = 1'b0;
+  bit                      seq_data_hit_r = 1'b0;
+  bit                      word0_landed_r = 1'b0;
+  line_index_t             word0_index_r;
+  int                      merged_checks = 0;
+  int                      written_pulses = 0;
 
   always @(posedge clk) begin
     if (rst_n && seq_refetch) begin
       bit          land;
+      bit          word0;
       bit          hit;
       logic        bank;
       logic [63:0] mask;
       logic [63:0] merged[2];
       logic [63:0] known [2];
-      land = psel && pwrite && (paddr[17:16] == 2'b01) && !write_landed && !seq_lt_req;
-      hit  = land && (paddr[14:7] == seq_lt_index) && (paddr[6:3] == 4'h0);
-      bank = paddr[15];
-      mask = paddr[2] ? {strobe_mask(pstrb), 32'h0} : {32'h0, strobe_mask(pstrb)};
+      land  = psel && pwrite && (paddr[17:16] == 2'b01) && !write_landed && !seq_lt_req;
+      word0 = land && (paddr[6:3] == 4'h0);
+      hit   = word0 && (paddr[14:7] == seq_lt_index);
+      bank  = paddr[15];
+      mask  = paddr[2] ? {strobe_mask(pstrb), 32'h0} : {32'h0, strobe_mask(pstrb)};
       for (int b = 0; b < 2; b++) begin
         merged[b] = word0_model[b];
         known[b]  = word0_known[b];
@@ -868,18 +896,30 @@ module tb_mbf_regs;
           known[b]  = known[b] | mask;
         end
       end
-      if (seq_lt_written !== hit)
-        fail($sformatf("sequencer written flag %b, expected %b", seq_lt_written, hit));
-      if (seq_read_r) begin
+      if (seq_lt_written !== word0_landed_r)
+        fail($sformatf("sequencer written flag %b, expected %b", seq_lt_written, word0_landed_r));
+      if (word0_landed_r && (seq_lt_written_index !== word0_index_r))
+        fail($sformatf("sequencer written index %0d, expected %0d", seq_lt_written_index,
+                       word0_index_r));
+      if (seq_data_r) begin
         for (int b = 0; b < 2; b++) begin
-          if (((seq_lt_rdata[b] ^ merged[b]) & known[b]) !== 0) begin
+          if (((seq_lt_rdata[b] ^ word0_expected[b]) & word0_expected_known[b]) !== 0) begin
             fail($sformatf(
-                 "sequencer word 0 bank %0d = %h, expected %h", b, seq_lt_rdata[b], merged[b]));
+                 "sequencer word 0 bank %0d = %h, expected %h", b, seq_lt_rdata[b],
+                 word0_expected[b]));
           end
         end
-        if (hit) merged_checks++;
+        if (seq_data_hit_r) merged_checks++;
       end
       if (hit) written_pulses++;
+      seq_data_r     = seq_read_r;
+      seq_data_hit_r = seq_read_r && hit;
+      word0_expected[0] = merged[0];
+      word0_expected[1] = merged[1];
+      word0_expected_known[0] = known[0];
+      word0_expected_known[1] = known[1];
+      word0_landed_r = word0;
+      word0_index_r  = paddr[14:7];
       word0_model[0] = merged[0];
       word0_model[1] = merged[1];
       word0_known[0] = known[0];
@@ -887,7 +927,9 @@ module tb_mbf_regs;
       if (psel && penable && pready) write_landed = 1'b0;
       else if (land) write_landed = 1'b1;
     end else begin
-      write_landed = 1'b0;
+      write_landed   = 1'b0;
+      seq_data_r     = 1'b0;
+      word0_landed_r = 1'b0;
     end
     seq_read_r = seq_refetch && seq_lt_req;
   end

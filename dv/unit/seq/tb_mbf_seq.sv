@@ -56,6 +56,7 @@ module tb_mbf_seq #(
   line_index_t                                      seq_lt_index;
   logic         [            1:0][            63:0] seq_lt_rdata;
   logic                                             seq_lt_written;
+  line_index_t                                      seq_lt_written_index;
   logic         [            1:0][            63:0] seq_entry0;
   bank_set_t                                        bank_active;
   bank_set_t                                        swap_pending;
@@ -124,8 +125,9 @@ module tb_mbf_seq #(
       .o_seq_lt_gnt    (seq_lt_gnt),
       .o_seq_yield     (seq_yield),
       .o_seq_lt_rdata  (seq_lt_rdata),
-      .o_seq_lt_written(seq_lt_written),
-      .o_seq_entry0    (seq_entry0),
+      .o_seq_lt_written      (seq_lt_written),
+      .o_seq_lt_written_index(seq_lt_written_index),
+      .o_seq_entry0          (seq_entry0),
       .o_bank_active   (bank_active),
       .o_swap_pending  (swap_pending),
       .o_swap_frame    (swap_frame),
@@ -164,8 +166,9 @@ module tb_mbf_seq #(
       .i_seq_lt_gnt    (seq_lt_gnt),
       .i_seq_yield     (seq_yield),
       .i_seq_lt_rdata  (seq_lt_rdata),
-      .i_seq_lt_written(seq_lt_written),
-      .i_seq_entry0    (seq_entry0),
+      .i_seq_lt_written      (seq_lt_written),
+      .i_seq_lt_written_index(seq_lt_written_index),
+      .i_seq_entry0          (seq_entry0),
       .i_bank_active   (bank_active),
       .i_swap_pending  (swap_pending),
       .i_swap_frame    (swap_frame),
@@ -575,8 +578,8 @@ module tb_mbf_seq #(
         fail("trigger lost");
       end
       if (u_regs.u_ram.lt_we != '0) table_writes++;
-      if (seq_lt_written && u_seq.read_hit) merged_writes++;
-      if (seq_lt_written && u_seq.hold_valid_r) refetch_writes++;
+      if (u_regs.u_ram.seq_read_r && (u_regs.u_ram.seq_hit != '0)) merged_writes++;
+      if (u_seq.written_hit) refetch_writes++;
     end
   end
 
@@ -886,17 +889,20 @@ module tb_mbf_seq #(
     end
   endtask
 
-  // Rewrites the low half of word 0 of the new walk entry so that the write
-  // lands in the read-data cycle of the prefetch that follows a decision
+  // Rewrites the low half of word 0 of the entry after the new walk entry,
+  // which the decision reads ahead, so that the write lands in the cycle in
+  // which that read leaves the table
   task automatic write_in_read_cycle(int bank, int desc);
     entry_t        e;
     logic   [63:0] w;
+    int            ahead;
     @(posedge clk iff u_seq.decide);
-    e = table_model[bank][m_walk];
+    ahead = (m_walk + 1 >= m_frame_len) ? 0 : m_walk + 1;
+    e = table_model[bank][ahead];
     e.desc = desc;
     w = encode(e);
-    reg_write(18'h10000 + 18'(bank * 18'h8000) + 18'(m_walk * 128), w[31:0]);
-    table_model[bank][m_walk] = e;
+    reg_write(18'h10000 + 18'(bank * 18'h8000) + 18'(ahead * 128), w[31:0]);
+    table_model[bank][ahead] = e;
   endtask
 
   task automatic pop_paced();
@@ -1251,6 +1257,7 @@ module tb_mbf_seq #(
         join
         if (merged_writes != merged_start + 1) fail("write missed the prefetch read-data cycle");
         request_swap(4'b0001, 4'b0000);
+        fire(table_model[bank][m_walk].desc, FIRING_INTERVAL - 1);
         fire(170 + round, FIRING_INTERVAL - 1);
         if (m_queue.size() != 0 && m_queue[m_queue.size()-1].token) begin
           fail("merged walk entry not used after the swap");
