@@ -265,7 +265,7 @@ module mbf_seq
   logic                                       written_hit;
   logic                                       head_valid;
   line_index_t                                head_index;
-  logic        [             1:0]             owned;
+  logic        [             2:0]             owned;
   logic                                       stream_flush;
   logic                                       frame_changed;
   logic        [  LINE_INDEX_W:0]             frame_length_r;
@@ -317,7 +317,7 @@ module mbf_seq
   always_comb begin
     owned = '0;
     for (int w = 0; w < STREAM_WORDS; w++) begin
-      owned = owned + 2'(buffer_valid_r[w]) + 2'(flight_valid_r[w]);
+      owned = owned + 3'(buffer_valid_r[w]) + 3'(flight_valid_r[w]);
     end
   end
 
@@ -334,7 +334,7 @@ module mbf_seq
   assign restart_second_ready = restart_ready[0] && restart_ready[1];
 
   // Read ahead
-  assign fetch = decide || (!i_seq_yield && (stream_flush || (owned < 2'(STREAM_WORDS))));
+  assign fetch = decide || (!i_seq_yield && (stream_flush || (owned < 3'(STREAM_WORDS))));
   assign fetch_index = stream_flush ? walk_r : fetch_r;
   assign o_seq_lt_req = fetch;
   assign o_seq_lt_index = fetch_index;
