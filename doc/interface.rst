@@ -276,9 +276,9 @@ shared with the hardware readers of section 5.4.5, which always take precedence
 over the register bus, so an access to them waits while its port is busy. A
 line-table bank is busy in a cycle in which the sequencer asks to read or the
 delay engine reads that bank. The geometry memory is busy in a cycle in which
-the delay engine reads it. A line-table write to word 0 of the entry at the
-sequencer's walk position also waits while the delay engine reads either bank,
-because it makes the sequencer read that word again.
+the delay engine reads it. A line-table write to word 0 of any entry also
+waits while the delay engine reads either bank, because it can make the
+sequencer read that word again.
 
 The PREADY timing of each transfer is given below, counted in cycles of the
 access phase. A wait state is an access cycle with PREADY low.
@@ -552,22 +552,24 @@ unmapped.
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The line-table memories serve three readers in fixed priority: the delay
-engine, the sequencer (word 0 of the walk entry, both banks at once), then APB.
+engine, the sequencer (word 0 of one entry, both banks at once), then APB.
 The geometry memories serve the delay engine before APB. The delay engine's
 requests are always granted in the cycle they are made, and a sequencer read
 waits while the delay engine reads either bank. Line-table words reach the
 delay engine from a register, two cycles after the grant and marked by rvalid,
-so that the macro's late read data never feeds logic outside the register file.
-Geometry data and the sequencer's word 0 are valid one cycle after the grant.
+and the sequencer's word 0 also arrives from a register two cycles after the
+grant, so that the macro's late read data never feeds logic outside the
+register file. Geometry data is valid one cycle after the grant.
 
 A table write is never granted in a cycle in which the sequencer asks to read,
 whether or not its read is granted. A register access to the line table that
 has waited four cycles makes the sequencer stop asking, without a decision,
 until the access is granted, so a trigger in every cycle cannot hold the
-register bus. When a write to word 0 of the entry the
-sequencer addresses lands in the cycle its data is valid, the data carries the
-written bytes. The register file flags every write that lands on word 0 of that
-entry in either bank (o_seq_lt_written), and no other write.
+register bus. A write to word 0 of the entry that the sequencer read in the
+cycle before lands after that read, and the registered word carries the
+written bytes. The register file reports every write that lands on word 0 of
+any entry in either bank one cycle after it lands, with the entry index
+(o_seq_lt_written and o_seq_lt_written_index), and no other write.
 
 5.5 Banks
 ---------
@@ -640,28 +642,52 @@ A trigger is a one-cycle pulse of i_tx_trigger with the transmit descriptor
 index on i_tx_desc. Triggers while CTRL.ENABLE is 0 are ignored and produce no
 descriptor. A trigger taken while enabled is stamped with i_sample_count and
 i_gap_count of that cycle and placed in a 20-entry intake queue. It is
-decided even if the block is disabled before its turn.
+decided even if the block is disabled before its turn. A write to
+CTRL.ENABLE applies to triggers from the cycle after its PREADY cycle, so a
+trigger in the PREADY cycle of the write is ignored when the write sets
+ENABLE and taken when it clears ENABLE.
 
 The sequencer decides the oldest trigger of the intake in every cycle in which
-it holds word 0 of the walk entry of both line-table banks. Each decision reads
-word 0 of next(p), the entry that the walk moves to unless the decision
-restarts it (section 6.2), and the next decision uses that read data at once.
+it holds word 0 of the walk entry of both line-table banks. The word arrives
+two cycles after its read (section 5.4.5), so the sequencer reads ahead along
+the walk. It holds or has in flight the words of the walk entry p and of
+next(p), and each decision reads the entry after them, which is where the
+walk goes two decisions later unless a decision restarts it (section 6.2).
 The sequencer's read is granted in every cycle in which the delay engine does
-not read the line table (section 5.4.5). Word 0 of the restart target next(0)
-is kept from the last decision made at that position, for as long as the
-sequencer has asked for the table in every cycle since, granted or not.
-Triggers are therefore decided one per cycle, in arrival order, and a trigger
-that finds the intake empty is decided in the cycle after it arrives. A
-decision waits one cycle for a new read after a restart whose target word is
-not kept, and two cycles after reset, after a WALK_POS write, and after a
-register write to word 0 of the walk entry that lands in a cycle without a
-decision. It also waits while a line setup reads the line table. Those are 16
-consecutive cycles per setup, so decisions stop for at most 17 cycles and then
-go on one per cycle. Setups start at least 122 cycles apart, and the firing
-queue does not move while a setup reads the table. A decision further waits one
-cycle whenever the sequencer queues a run item of its own (section 6.5), and
-while the sequencer pauses for a register access to the line table that has
-waited four cycles (section 5.4.5).
+not read the line table (section 5.4.5). Words of the restart targets next(0)
+and next(next(0)) are kept from the last decisions made at those positions
+until a write to word 0 of their entry is reported. Triggers are therefore
+decided one per cycle, in arrival order, and a trigger that finds the intake
+empty is decided in the cycle after it arrives.
+
+The cases in which a trigger waits for the word of its entry are listed
+below. A decision in the cycle given as the resume cycle is made only when a
+trigger waits then.
+
+.. table:: Decision waits
+
+   ==========================================================  ====================
+   Event, in cycle c                                           First decision
+   ==========================================================  ====================
+   Last cycle of reset                                         c + 3
+   WALK_POS write takes effect                                 c + 3
+   Write to word 0 of entry p or next(p) reported              c + 2
+   (o_seq_lt_written)
+   FRAME_LEN changes                                           c + 2
+   Restart, word of next(0) not kept                           c + 3
+   Restart, word of next(0) kept, of next(next(0)) not kept    c + 1 (at next(0)),
+                                                               then c + 3
+   Line setup reads the line table in cycles c to c + 15       at most c + 18, none
+                                                               from c - 1 in the
+                                                               worst case
+   Register access granted after a pause                       at most c + 3
+   Run item queued by the sequencer (section 6.5)              c + 1
+   ==========================================================  ====================
+
+Decisions therefore stop for at most 19 cycles per setup: the 16 setup
+reads, the two cycles of a new read, and the cycle of a word 0 write that
+lands just before the setup starts. Setups start at least 122 cycles apart,
+and the firing queue does not move while a setup reads the table.
 
 A trigger that finds the intake full is not decided. It is counted as BUSY
 and recorded behind the newest trigger in the intake, and it is counted into
@@ -680,11 +706,12 @@ line, a drop token or a member of a BUSY run, line setup keeps its bound of
 section 4.4, and register access keeps the wait-state bounds of section
 5.2.1.
 
-Line-table writes do not hold up decisions. A write to word 0 of the walk entry
-of either bank that lands while the word is being read is merged into it.
-One that lands after the read starts a new read. Writes to any other table
-word leave the held words alone. Software can therefore load the shadow bank
-at the full APB rate during a scan.
+Line-table writes do not hold up decisions for long. A write to word 0 of an
+entry that lands in the cycle after the sequencer's read of that entry is
+merged into the word. One that lands later on the walk entry or the entry
+after it starts a new read, and one on a restart target drops the kept word.
+Writes to any other table word leave the held words alone. Software can
+therefore load the shadow bank at the full APB rate during a scan.
 
 6.2 Walk and decision
 ---------------------

@@ -141,27 +141,36 @@ group's descriptor without any transfer between tags.
 2.4 Sequencer decisions
 -----------------------
 
-The sequencer decides one trigger per cycle. Each decision reads word 0 of the
-entry after the walk position, where the walk goes unless the decision
-restarts it, and the next decision takes that word straight from the table
-output. The read address is computed from the walk position register alone,
-so no path runs from the table output back to the table address. The word of
-the walk position is held in a register while no trigger waits, and the word
-of the restart target is kept from the last decision made there while the
-sequencer asks for the table in every cycle. The intake queue absorbs the
-cycle that a restart to another target costs and the two cycles of a new read
-after reset, a WALK_POS write or a register write to the walk entry. The path
-from the table output through the restart and mismatch checks and the
-configuration checks to the walk, queue and context registers is one cycle
-long.
+The sequencer decides one trigger per cycle from registered data only. The
+register file captures word 0 of both banks after its bank select and write
+merge, so the word arrives two cycles after the sequencer's read and the SRAM
+macro's late output ends at that register. The sequencer therefore keeps a
+stream of two words ahead of its decisions: the words of the walk entry and
+of the entry after it, held or in flight, and each decision reads the entry
+after those. Every stream word carries its entry index, and a head that is
+not the walk entry empties the stream, which then reads again from the walk
+position. The read address comes from the walk and fetch registers alone, so
+no path runs from the table output back to the table address.
+
+The register file reports every word 0 write with its index one cycle after
+it lands. A write that lands in the macro's data cycle of a sequencer read
+is merged into the registered word. A later one on a held word empties the
+stream. The words of the restart targets next(0) and next(next(0)) are kept
+from the last decisions made there until a write to their entry is reported,
+so repeated restarts cost no cycle. A restart without them, a WALK_POS write,
+a new FRAME_LEN and a write on a held word cost two or three cycles, which
+the intake absorbs. The path from the word register through the restart,
+mismatch and configuration checks to the walk, queue and context registers
+is one cycle long, and it reaches ``ctx_r`` of the line context store and the
+swap state of the register file in the same cycle.
 
 The delay engine's setup reads take the line table ahead of the sequencer, so
 a setup never waits for a trigger storm. The sequencer's read then comes back
 with its grant low and is asked for again. The register file also raises a
 pause request once a register access to the line table has waited four
 cycles, and the sequencer stops asking until the access is granted. The
-20-entry intake covers the 17 cycles that one setup costs the decisions at a
-trigger per cycle. Each intake entry carries a count and the first timestamp
+20-entry intake covers the 19 cycles that one setup can cost the decisions at
+a trigger per cycle. Each intake entry carries a count and the first timestamp
 of the triggers that found the intake full behind it. They are added to the
 BUSY run in the cycle in which the entry is decided, without a table read,
 so the walk does not move for them.

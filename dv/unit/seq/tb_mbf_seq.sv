@@ -568,6 +568,13 @@ module tb_mbf_seq #(
   end
 
   int table_writes = 0;
+  int decide_cycles[$];
+  bit log_decisions = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && log_decisions && u_seq.decide) decide_cycles.push_back(cycle);
+  end
+
   int merged_writes = 0;
   int refetch_writes = 0;
 
@@ -1328,6 +1335,39 @@ module tb_mbf_seq #(
       if (decide_count - decides_start != trigger_count - triggers_start)
         fail("bursts: decisions differ from triggers");
       if (m_busy_count == busy_start) fail("bursts: no BUSY run");
+    end
+
+    // ------------------------------------------------------------------------
+    // Read-ahead waits at a trigger per cycle: a restart whose target words
+    // are not kept, one with both kept, and one after each kept word was
+    // dropped by a write to its entry in the shadow bank
+    // ------------------------------------------------------------------------
+    begin
+      int      restart_burst[$] = '{200, 201, 202, 203};
+      int      writes[4] = '{-1, -1, 1, 2};
+      int      expected[4][3] = '{'{3, 1, 1}, '{1, 1, 1}, '{3, 1, 1}, '{1, 2, 1}};
+      set_enable(1'b0);
+      set_frame(8, 3);
+      set_enable(1'b1);
+      foreach (writes[k]) begin
+        if (writes[k] >= 0) write_entry(!m_active[TABLE_LINE], writes[k], plain(210 + k));
+        decide_cycles.delete();
+        log_decisions = 1'b1;
+        fire_burst(restart_burst, 1);
+        log_decisions = 1'b0;
+        if (decide_cycles.size() != 4) begin
+          fail($sformatf("read-ahead case %0d: %0d decisions", k, decide_cycles.size()));
+        end else begin
+          for (int d = 0; d < 3; d++) begin
+            if (decide_cycles[d+1] - decide_cycles[d] != expected[k][d]) begin
+              fail($sformatf("read-ahead case %0d: decision %0d after %0d cycles, expected %0d",
+                             k, d + 1, decide_cycles[d+1] - decide_cycles[d], expected[k][d]));
+            end
+          end
+        end
+        if (walk_pos !== 8'd4) fail($sformatf("read-ahead case %0d: walk at %0d", k, walk_pos));
+        drain();
+      end
     end
 
     // ------------------------------------------------------------------------
