@@ -32,21 +32,25 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 # only where the ports of its unit exist.
 set unit_cycle [expr {$clock_period - $clock_margin}]
 
-# Line-table word 0, mbf_regs to mbf_seq and on to mbf_lctx. In make synth
-# the word leaves mbf_regs at 9.16 ns, the sequencer's decision takes 3.88 ns
-# and the line context 1.15 ns with setup, 14.19 ns in all. Each unit gets
-# the same share of the cycle as it takes of that path.
-set lt_word_out   5.43
+# Line-table word 0, registered in mbf_regs, through the sequencer's decision
+# to the line context store and back to the register file's bank state. Each
+# unit gets the same share of the cycle as it takes of that path. The stage
+# times are provisional (syn/README.rst section 3.1): register 0.45 ns,
+# decision 3.88 ns to the context and 1.50 ns to the swap, context 1.15 ns and
+# bank state 0.70 ns with setup.
+set lt_word_out   14.07
 set lt_word_in    [expr {$unit_cycle - $lt_word_out}]
-set alloc_out     1.24
+set alloc_out     3.22
 set alloc_in      [expr {$unit_cycle - $alloc_out}]
+set swap_out      4.05
+set swap_in       [expr {$unit_cycle - $swap_out}]
 
 if {[llength [get_ports -quiet o_seq_lt_rdata*]] > 0} {
-  # SRAM read and write bypass in mbf_regs, the rest is the sequencer's decision
+  # register of mbf_regs, the rest is the sequencer's decision
   set_output_delay -clock clk -max $lt_word_out [get_ports o_seq_lt_rdata*]
 }
 if {[llength [get_ports -quiet i_seq_lt_rdata*]] > 0} {
-  # arrives after the SRAM read and write bypass of mbf_regs
+  # arrives from a register of mbf_regs
   set_input_delay -clock clk -max $lt_word_in [get_ports i_seq_lt_rdata*]
 }
 if {[llength [get_ports -quiet o_alloc_ctx*]] > 0} {
@@ -54,6 +58,14 @@ if {[llength [get_ports -quiet o_alloc_ctx*]] > 0} {
   set_output_delay -clock clk -max $alloc_out [get_ports {o_alloc o_alloc_ctx*}]
 }
 if {[llength [get_ports -quiet i_alloc_ctx*]] > 0} {
-  # arrives after the line-table read and the sequencer's decision
+  # arrives after the sequencer's decision on the registered word
   set_input_delay -clock clk -max $alloc_in [get_ports {i_alloc i_alloc_ctx*}]
+}
+if {[llength [get_ports -quiet o_swap_apply*]] > 0} {
+  # decided from the line-table word, then taken into the bank state
+  set_output_delay -clock clk -max $swap_out [get_ports o_swap_apply*]
+}
+if {[llength [get_ports -quiet i_swap_apply*]] > 0} {
+  # arrives after the sequencer's decision on the registered word
+  set_input_delay -clock clk -max $swap_in [get_ports i_swap_apply*]
 }
