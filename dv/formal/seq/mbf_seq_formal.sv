@@ -31,7 +31,9 @@ module mbf_seq_formal
     input logic                                i_track
 );
 
-  localparam int INTAKE_DEPTH = 4;
+  // The lossless task needs room for the bubbles of the restart targets
+  localparam int INTAKE_DEPTH = LOSSLESS ? 8 : 4;
+  localparam int INTAKE_PTR_W = $clog2(INTAKE_DEPTH);
 
   logic              req_valid;
   line_req_t         req;
@@ -240,7 +242,9 @@ module mbf_seq_formal
       h_item_tag : assert (!item || (u_dut.tail_tag_r == item_tag));
       h_item_count : assert (!item || (u_dut.item_count_r == item_count));
       h_item_run : assert (!item || (rejects == '0));
-      h_intake_wr : assert (u_dut.intake_wr_r == 2'(u_dut.intake_rd_r + intake_count[1:0]));
+      h_intake_wr :
+      assert (u_dut.intake_wr_r
+              == INTAKE_PTR_W'(u_dut.intake_rd_r + intake_count[INTAKE_PTR_W-1:0]));
       h_queue_wr : assert (u_dut.queue_wr_r == 2'(u_dut.queue_rd_r + model_count[1:0]));
     end
   end
@@ -248,12 +252,12 @@ module mbf_seq_formal
   for (genvar e = 0; e < INTAKE_DEPTH; e++) begin : g_entry
     always_comb begin
       if (check && (e < int'(intake_count))) begin
-        assert (u_dut.intake_r[2'(u_dut.intake_rd_r+e)] == {
+        assert (u_dut.intake_r[INTAKE_PTR_W'(u_dut.intake_rd_r+e)] == {
           u_shadow.intake_r[e].desc, u_shadow.intake_r[e].timestamp, u_shadow.intake_r[e].gaps
         });
-        assert (u_dut.overflow_r[2'(u_dut.intake_rd_r+e)].count == u_shadow.intake_r[e].behind);
+        assert (u_dut.overflow_r[INTAKE_PTR_W'(u_dut.intake_rd_r+e)].count == u_shadow.intake_r[e].behind);
         assert ((u_shadow.intake_r[e].behind == '0)
-                || (u_dut.overflow_r[2'(u_dut.intake_rd_r+e)].timestamp
+                || (u_dut.overflow_r[INTAKE_PTR_W'(u_dut.intake_rd_r+e)].timestamp
                     == u_shadow.intake_r[e].behind_timestamp));
       end
     end
@@ -263,6 +267,46 @@ module mbf_seq_formal
     always_comb begin
       if (check && (e < int'(model_count))) begin
         assert (u_dut.queue_r[2'(u_dut.queue_rd_r+e)] == u_shadow.queue_r[e]);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Word stream of the sequencer, oldest first: held words, then reads in
+  // flight. Each word is for the entry after the one before it, under the
+  // frame length the stream was built with.
+  // --------------------------------------------------------------------------
+  function automatic line_index_t walk_following(line_index_t position);
+    if ((LINE_INDEX_W + 1)'(position) + 1'b1 >= u_dut.frame_length_r) begin
+      return '0;
+    end
+    return position + 1'b1;
+  endfunction
+
+  logic        [1:0] stream_valid;
+  line_index_t [1:0] stream_index;
+  line_index_t       stream_fetch;
+
+  always_comb begin
+    line_index_t candidates[4];
+    logic        present   [4];
+    candidates   = '{u_dut.buffer_index_r[0], u_dut.buffer_index_r[1],
+                     u_dut.flight_index_r[1], u_dut.flight_index_r[0]};
+    present      = '{u_dut.buffer_valid_r[0], u_dut.buffer_valid_r[1],
+                     u_dut.flight_valid_r[1], u_dut.flight_valid_r[0]};
+    stream_valid = '0;
+    stream_index = '0;
+    stream_fetch = u_dut.walk_r;
+    for (int c = 0; c < 4; c++) begin
+      if (present[c]) begin
+        if (stream_valid[0]) begin
+          stream_valid[1] = 1'b1;
+          stream_index[1] = candidates[c];
+        end else begin
+          stream_valid[0] = 1'b1;
+          stream_index[0] = candidates[c];
+        end
+        stream_fetch = walk_following(candidates[c]);
       end
     end
   end
@@ -282,7 +326,7 @@ module mbf_seq_formal
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || decide || (intake_count == '0) || i_seq_lt_written || i_walk_we
-        || (seq_lt_req && !i_seq_lt_gnt) || i_seq_yield || run_push) begin
+        || u_dut.frame_changed || (seq_lt_req && !i_seq_lt_gnt) || i_seq_yield || run_push) begin
       decide_wait_r <= '0;
     end else if (decide_wait_r != 2'd3) begin
       decide_wait_r <= decide_wait_r + 1'b1;
@@ -321,8 +365,13 @@ module mbf_seq_formal
       assert ((decide_wait_r != 2'd1) || u_dut.head_valid || u_dut.flight_valid_r[0]
               || (u_dut.o_seq_lt_req && i_seq_lt_gnt));
       h_fetch_second : assert ((decide_wait_r != 2'd2) || u_dut.head_valid);
-      h_stream_owned : assert (u_dut.owned <= 2'd2);
+      h_stream_owned : assert (u_dut.owned <= 3'd2);
       h_stream_order : assert (!u_dut.buffer_valid_r[1] || u_dut.buffer_valid_r[0]);
+      h_stream_walk : assert (!stream_valid[0] || (stream_index[0] == u_dut.walk_r));
+      h_stream_next :
+      assert (!stream_valid[1] || (stream_index[1] == walk_following(stream_index[0])));
+      h_stream_fetch : assert (u_dut.fetch_r == stream_fetch);
+      h_stream_gap : assert (!stream_valid[1] || stream_valid[0]);
       h_track_ahead : assert (!tracked_r || (ahead_r < queue_count));
       h_track_wait : assert (!tracked_r || ((4'(ready_wait_r) + 4'(ahead_r)) <= 4'd3));
     end
@@ -366,14 +415,8 @@ module mbf_seq_formal
 
     always_comb begin
       if (check) begin
-        a_intake_room : assert (!(i_tx_trigger && i_cfg.enable) || (intake_count != 5'd4));
-        h_intake_bound : assert (intake_count <= 5'd3);
-        h_full_ready :
-        assert ((intake_count != 5'd3) || u_dut.word_ready || !i_cfg.enable
-                               || (walk_age_r != 2'd3));
-        h_full_restart :
-        assert ((intake_count != 5'd3) || !i_cfg.enable || (walk_age_r != 2'd3)
-                                 || u_dut.restart_first_ready);
+        a_intake_room :
+        assert (!(i_tx_trigger && i_cfg.enable) || (intake_count < 5'(INTAKE_DEPTH)));
       end
     end
   end

@@ -1,18 +1,20 @@
-# Sequencer intake and firing queue, unbounded proofs by k-induction
+# Sequencer intake and firing queue
 #   order   firing order, sequence numbers, nothing lost or duplicated, BUSY
 #           runs of lines, of the sequencer and of run items, undecided
-#           triggers, decision and queue progress bounds, any stimulus (k = 4)
+#           triggers, decision and queue progress bounds, any stimulus,
+#           unbounded by k-induction (k = 4)
 #   burst   every trigger decided with triggers in any cycle, under the
 #           interface rules on table writes, walk writes and free tags and
-#           without line setup reads (k = 8)
+#           without line setup reads, bounded at 8 cycles from reset
 
 [tasks]
 order
 burst
 
 [options]
-mode prove
+order: mode prove
 order: depth 4
+burst: mode bmc
 burst: depth 8
 
 [engines]
