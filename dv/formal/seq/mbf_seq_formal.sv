@@ -380,13 +380,12 @@ module mbf_seq_formal
   // --------------------------------------------------------------------------
   // Triggers at any rate are all decided under the interface rules
   // --------------------------------------------------------------------------
-  // The table takes no write in a cycle in which the sequencer reads it (the
-  // write is flagged in the cycle after it lands), the
-  // walk is written only while disabled and the enable rises at least three
-  // cycles after a walk write, every read of the sequencer is granted
-  // without a pause, so no line setup reads the table, and a free tag is
-  // offered whenever the firing queue is empty. Triggers may come in every
-  // cycle.
+  // The table takes no write in a cycle in which the sequencer reads it, and
+  // the write is flagged in the cycle after it lands. The walk is written
+  // only while disabled and the enable rises at least three cycles after a
+  // walk write, every read of the sequencer is granted without a pause, so
+  // no line setup reads the table, and a free tag is offered whenever the
+  // firing queue is empty. Triggers may come in every cycle.
   if (LOSSLESS) begin : g_lossless
     logic [           1:0] walk_age_r;
     logic [LINE_INDEX_W:0] frame_length_r;
