@@ -150,6 +150,13 @@ The ports take up traffic again as follows:
 * ``o_bready`` rises at edge B + 1. A burst can be issued once the block has
   been programmed and enabled.
 
+As AXI4 requires, the slave and interconnect on the AXI port are reset
+together with the block. A write response that arrives while no transaction
+is outstanding, for example one that a slave left out of the reset still
+owed, is accepted and ignored. A response owed across the reset that arrives
+after the block has issued new transactions is counted against them, so the
+system must not let one arrive that late.
+
 Reset returns every register to the reset value in section 5, empties the
 firing queue, the line contexts, the output FIFO and the compounding
 accumulator, marks bank 0 of every table active, and clears the sample counter.
@@ -1124,7 +1131,8 @@ the line's end, so data of a long line flows while the line is still arriving.
 At most eight transactions are outstanding (address issued, response not yet
 received). Write data follows the order of the addresses and may be presented
 before its address. BREADY is high from edge B + 1 of section 3 on. Write
-responses are expected in issue order, since all transactions use one ID. An
+responses are expected in issue order, since all transactions use one ID, and
+a response with no transaction outstanding is ignored (section 3). An
 OKAY or EXOKAY response is a success, SLVERR or DECERR an error.
 
 The output FIFO holds 256 words. Four beams at decimation 2, two beams at

@@ -34,13 +34,17 @@ module mbf_dma_resp
   logic        [RESP_PTR_W-1:0] resp_rd_r;
   logic        [RESP_PTR_W-1:0] resp_count;
   logic                         bready_r;
+  logic                         stray;
   resp_entry_t                  head;
 
   assign resp_count = resp_wr_r - resp_rd_r;
   assign o_room     = resp_count < RESP_PTR_W'(RESP_DEPTH);
 
-  // Write responses come back in issue order on the single ID
-  assign o_fire     = i_bvalid && bready_r;
+  // Write responses come back in issue order on the single ID. A response
+  // with no transaction outstanding is taken and dropped, because a slave
+  // that was not reset with the block can still owe one from before reset.
+  assign stray      = (resp_count == '0);
+  assign o_fire     = i_bvalid && bready_r && !stray;
   assign o_error    = i_bresp[1];
   assign head       = resp_r[resp_rd_r[RESP_PTR_W-2:0]];
   assign o_kind     = head.kind;
@@ -92,9 +96,13 @@ module mbf_dma_resp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       resp_count <= RESP_PTR_W'(RESP_DEPTH) && !(i_push && !o_room));
 
-  a_response_expected :
+  a_response_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_bvalid |-> resp_count != '0 && i_bid == '0);
+      i_bvalid |-> i_bid == '0);
+
+  c_stray_response :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_bvalid && bready_r && stray);
 `endif
 
 endmodule

@@ -209,6 +209,7 @@ module tb_dma;
   int             resp_jitter;
   bit             stall;
   bit             hold_b;
+  bit             keep_b;
   int             open_peak;
   int             full_cycles;
   int             aw_at_full;
@@ -548,6 +549,7 @@ module tb_dma;
     aw_pending       = 1'b0;
     aw_first         = 0;
     hold_b           = 1'b0;
+    keep_b           = 1'b0;
     open_peak        = 0;
     full_cycles      = 0;
     aw_at_full       = 0;
@@ -567,8 +569,13 @@ module tb_dma;
       aw_pending = 1'b0;
       aw_queue.delete();
       w_queue.delete();
-      b_queue.delete();
-      open_writes = 0;
+      // A slave left out of the reset still owes its responses
+      if (keep_b) begin
+        open_writes = b_queue.size();
+      end else begin
+        b_queue.delete();
+        open_writes = 0;
+      end
       awready <= 1'b0;
       wready  <= 1'b0;
       bvalid  <= 1'b0;
@@ -1272,6 +1279,42 @@ module tb_dma;
     wait_drained("reset");
   endtask
 
+  // Responses owed across a reset of the block alone are taken and dropped
+  task automatic scenario_stray();
+    int line;
+    int owed;
+    do_reset();
+    set_ring(8, 4096);
+    resp_latency = 200;
+    resp_jitter  = 0;
+    aw_low_pct   = 0;
+    w_low_pct    = 0;
+    stall        = 1'b0;
+    for (int n = 0; n < 3; n++) begin
+      random_line(64, 0, 0, 0, line);
+      send_line(line);
+    end
+    for (int c = 0; c < 2000 && b_queue.size() < 2; c++) @(negedge clk);
+    keep_b = 1'b1;
+    do_reset();
+    keep_b = 1'b0;
+    owed = b_queue.size();
+    if (owed < 2) fail($sformatf("%0d responses owed across the reset", owed));
+    $display("stray: %0d responses owed across the reset", owed);
+    for (int c = 0; c < 2000 && b_queue.size() != 0; c++) @(negedge clk);
+    if (b_queue.size() != 0) fail("owed responses not taken after reset");
+    if (bready !== 1'b1) fail("BREADY low after the owed responses");
+    resp_latency = 32;
+    aw_low_pct   = 30;
+    w_low_pct    = 30;
+    for (int n = 0; n < 10; n++) begin
+      random_line(200, 10, 10, 10, line);
+      send_line(line);
+      gap();
+    end
+    wait_drained("stray");
+  endtask
+
   // ==========================================================================
   // Run
   // ==========================================================================
@@ -1304,6 +1347,8 @@ module tb_dma;
     scenario_outstanding();
     test_name = "dma_reset";
     scenario_reset();
+    test_name = "dma_stray";
+    scenario_stray();
 
     test_name = "dma";
     $display("cycles %0d", cycle);
