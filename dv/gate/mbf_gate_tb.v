@@ -34,6 +34,11 @@ module mbf_gate_tb;
   localparam MAX_CYCLES = 65536;
   localparam PERIOD = 16.0;
   localparam MAX_REPORTS = 20;
+  // The units take reset from the register stage of mbf_reset, one edge
+  // after the port. Until they have seen it at an edge, the RTL resolves
+  // power-up values that the cells keep unknown, so outputs are compared only
+  // after RESET_STAGES + 1 edges with reset low at the port.
+  localparam RESET_STAGES = 1;
 
   // --------------------------------------------------------------------------
   // Vectors
@@ -179,6 +184,8 @@ module mbf_gate_tb;
   integer mismatches;
   integer unknown_cycles;
   integer reports;
+  integer reset_edges;
+  integer unchecked;
   integer first_known;
   reg reset_seen;
   reg checking;
@@ -193,6 +200,8 @@ module mbf_gate_tb;
     reports        = 0;
     first_known    = -1;
     reset_seen     = 1'b0;
+    reset_edges    = 0;
+    unchecked      = 0;
     checking       = 1'b0;
 
     if (!$value$plusargs(
@@ -228,12 +237,15 @@ module mbf_gate_tb;
 
       if (cycle == 0) $display("control outputs before the first edge %b", control);
 
-      // Outputs against the recording
+      // Outputs against the recording once the units have seen reset
       bad = 1'b0;
-      for (bit_index = 0; bit_index < EXPECT_W; bit_index = bit_index + 1) begin
-        if (expect_mem[cycle][bit_index] !== 1'bx &&
-            outputs[bit_index] !== expect_mem[cycle][bit_index]) begin
-          bad = 1'b1;
+      if (reset_edges <= RESET_STAGES) unchecked = unchecked + 1;
+      else begin
+        for (bit_index = 0; bit_index < EXPECT_W; bit_index = bit_index + 1) begin
+          if (expect_mem[cycle][bit_index] !== 1'bx &&
+              outputs[bit_index] !== expect_mem[cycle][bit_index]) begin
+            bad = 1'b1;
+          end
         end
       end
       if (bad) begin
@@ -260,14 +272,17 @@ module mbf_gate_tb;
       #(PERIOD / 4.0);
 
       // Rising edge
-      if (rst_n === 1'b0) reset_seen = 1'b1;
+      if (rst_n === 1'b0) begin
+        reset_seen  = 1'b1;
+        reset_edges = reset_edges + 1;
+      end
       #(PERIOD / 2.0);
     end
 
     $display("control outputs known from cycle %0d, the first with reset applied is %0d",
              first_known, first_reset(0));
-    $display("%0d cycles replayed, %0d with a mismatch, %0d with an unknown output", cycles,
-             mismatches, unknown_cycles);
+    $display("%0d cycles replayed, %0d with a mismatch, %0d with an unknown output, %0d before reset",
+             cycles, mismatches, unknown_cycles, unchecked);
     if (!reset_seen) $display("FAIL the recording never applies reset");
     else if (mismatches != 0 || unknown_cycles != 0) $display("FAIL gate-level replay");
     else $display("PASS gate-level replay");
