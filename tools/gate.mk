@@ -6,18 +6,21 @@
 # Builds, tests and limits
 # ----------------------------------------------------------------------------
 # Icarus Verilog needs some 10 kB a cell, so it takes the units of the build
-# without options at 8 channels one at a time. Synthesis keeps these units
-# apart with the ports of the RTL, and the recording of the top-level test
-# holds their ports too. The simulator replays whole netlists of both builds.
-# The units are not given reset_mid, because the largest took 19 minutes for
-# the 6,700 cycles of one_beam and would take nearly an hour for its 18,000.
-GATE_BUILDS          ?= min full
-GATE_TESTS           ?= reg_reset one_beam reset_mid
-GATE_ICARUS_TESTS    ?= reg_reset one_beam
-GATE_ICARUS_JOBS     ?= 4
-GATE_TIMEOUT_S       ?= 3600
-GATE_MEMORY_KB       ?= 8000000
-GATE_DIR              = $(BUILD)/gate
+# without options at 8 channels one at a time, and the glue of mbf_top with
+# stubs in place of the units. Synthesis keeps these units apart with the
+# ports of the RTL, and the recording of the top-level test holds their ports
+# too. The simulator replays whole netlists of both builds. Only the units
+# whose one_beam replay takes under a minute are given reset_mid, because the
+# largest took 19 minutes for the 6,700 cycles of one_beam and would take
+# nearly an hour for its 18,000.
+GATE_BUILDS           ?= min full
+GATE_TESTS            ?= reg_reset one_beam reset_mid
+GATE_ICARUS_TESTS     ?= reg_reset one_beam
+GATE_ICARUS_ALL_TESTS ?= glue mbf_seq mbf_lctx mbf_cond mbf_sum mbf_dma
+GATE_ICARUS_JOBS      ?= 2
+GATE_TIMEOUT_S        ?= 3600
+GATE_MEMORY_KB        ?= 8000000
+GATE_DIR               = $(BUILD)/gate
 
 GATE_LIST_full        = $(RTL_FULL)
 GATE_TOP_LIST_full    = dv/tb/top.f
@@ -28,9 +31,10 @@ GATE_LIST_min         = $(RTL_MIN)
 GATE_TOP_LIST_min     = dv/tb/top_min.f
 GATE_CHANNELS_min    ?= 8
 GATE_SIMULATORS_min   = icarus sim
-GATE_UNITS_min        = mbf_regs:u_regs mbf_seq:u_seq mbf_lctx:u_lctx mbf_cond:u_cond   \
-                        mbf_delay:u_delay mbf_apod:u_apod mbf_dbuf:u_dbuf               \
-                        mbf_rot:u_rot mbf_sum:u_sum mbf_bfilt:u_bfilt mbf_dma:u_dma
+# Largest replay first, so that the two jobs end close together
+GATE_UNITS_min        = mbf_rot:u_rot mbf_delay:u_delay mbf_regs:u_regs mbf_apod:u_apod \
+                        mbf_bfilt:u_bfilt mbf_dbuf:u_dbuf mbf_lctx:u_lctx mbf_dma:u_dma \
+                        mbf_cond:u_cond mbf_seq:u_seq mbf_sum:u_sum
 
 # Settings of the build in GATE_BUILD, for the gate-build target
 GATE_BUILD_DIR        = $(GATE_DIR)/$(GATE_BUILD)
@@ -52,16 +56,19 @@ GATE_RECORDER         = dv/gate/mbf_gate_record.sv
 # Settings of make synth at the channel count of the build, with the
 # parameters of its file list and its units kept apart
 GATE_KEEP             = $(foreach unit,$(GATE_UNITS),$(firstword $(subst :, ,$(unit))))
+GATE_ICARUS_ITEMS     = $(if $(GATE_KEEP),$(GATE_KEEP) glue)
 GATE_SYNTH            = mkdir -p $(GATE_BUILD_DIR)/synth &&                          \
-                        $(SYNTH_RUN) list $(GATE_LIST_$(GATE_BUILD))                \
+                        $(GATE_TIME) $(SYNTH_RUN) list $(GATE_LIST_$(GATE_BUILD))   \
                           top mbf_top out $(GATE_BUILD_DIR)/synth                   \
                           defines $(GATE_DEFINE)                                    \
                           $(if $(GATE_KEEP),keep "$(GATE_KEEP)")                    \
                           > $(GATE_BUILD_DIR)/synth/synth.log 2>&1
 
-# Recorder and replay benches of the kept units, one netlist file per unit
+# Recorder and replay benches of the kept units, one netlist file per unit,
+# and the glue of mbf_top with the units as stubs
 GATE_UNIT_BENCH       = $(PYTHON) dv/gate/unit_bench.py $(GATE_NETLIST)             \
                           --units $(GATE_UNITS) --out $(GATE_UNIT_DIR)              \
+                          --recorder $(GATE_RECORDER)                               \
                           > $(GATE_BUILD_DIR)/synth/units.txt 2>&1
 
 # The options must be off in the netlist of the build without options: no
@@ -77,7 +84,7 @@ GATE_OPTION_CHECK     = $(PYTHON) dv/gate/check_options.py $(GATE_NETLIST)      
 # $(call GATE_RECORD,test): the RTL testbench runs the test in four states and
 # a second top writes the port vectors into vectors/test
 GATE_RECORD           = mkdir -p $(GATE_BUILD_DIR)/vectors/$(1) &&                  \
-                        timeout $(GATE_TIMEOUT_S) $(SIM_CMD)                        \
+                        $(GATE_TIME) timeout $(GATE_TIMEOUT_S) $(SIM_CMD)           \
                           -f $(GATE_TOP_LIST_$(GATE_BUILD)) $(GATE_RECORDER)        \
                           --top mbf_tb_top --top mbf_gate_record                    \
                           $(if $(GATE_UNITS),$(GATE_UNIT_DIR)/mbf_gate_units.sv      \
@@ -131,7 +138,8 @@ GATE_ICARUS_RUN       = ( ulimit -v $(GATE_MEMORY_KB) &&                        
                             $(GATE_BUILD_DIR)/icarus/$(1).vvp                       \
                             +STIM=$(GATE_BUILD_DIR)/vectors/$(2)/$(1).stim.bin      \
                             +EXPECT=$(GATE_BUILD_DIR)/vectors/$(2)/$(1).expect.bin  \
-                            +COUNT=$(GATE_BUILD_DIR)/vectors/$(2)/$(1).count.hex )  \
+                            +COUNT=$(GATE_BUILD_DIR)/vectors/$(2)/$(1).count.hex    \
+                            +VECTORS=$(GATE_BUILD_DIR)/vectors/$(2) )               \
                           > $(GATE_BUILD_DIR)/icarus/$(1).$(2).log 2>&1
 
 # ----------------------------------------------------------------------------
