@@ -32,7 +32,7 @@ LIST_min     = $(RTL_MIN)
 VERILATOR_LINT = verilator --lint-only -Wall --timescale 1ns/1ps lint/verilator.vlt
 SLANG_LINT     = slang --quiet --timescale 1ns/1ps -Wextra -Werror -f lint/slang.f
 
-.PHONY: all ci lint test elab test-python scenes accuracy throughput latency image coverage formal mutants synth synth-unit pnr pnr-unit equiv gate gate-build gate-replay tool-versions clean
+.PHONY: all ci lint test elab test-python scenes accuracy throughput latency image coverage formal mutants synth synth-min synth-unit pnr pnr-unit equiv gate gate-build gate-replay tool-versions clean
 
 all: ci
 
@@ -162,6 +162,15 @@ mutants:
 synth:
 	$(call SYNTH_MODULE,$(TOP))
 
+# The build without options at full size, into a folder of its own, with
+# its options checked in the netlist
+SYNTH_MIN_DIR = $(BUILD)/synth-min/$(TOP)
+
+synth-min:
+	$(MAKE) --no-print-directory synth SYNTH_LIST=$(RTL_MIN) SYNTH_DIR=$(BUILD)/synth-min
+	@$(PYTHON) dv/gate/check_options.py $(SYNTH_MIN_DIR)/$(TOP).v --list $(RTL_MIN) \
+	  > $(SYNTH_MIN_DIR)/options.txt; status=$$?; cat $(SYNTH_MIN_DIR)/options.txt; exit $$status
+
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit needs UNIT=<module>"; exit 1; }
 	$(call SYNTH_MODULE,$(UNIT))
@@ -205,14 +214,24 @@ equiv:
 # of the build. Every step of every build runs, and any miss fails.
 gate:
 	@rm -rf $(GATE_DIR) && mkdir -p $(GATE_DIR)
-	@failed=""; \
+	@failed=""; start=$$(date +%s); summary=$(GATE_DIR)/summary.txt; \
 	for build in $(GATE_BUILDS); do \
 	  $(MAKE) --no-print-directory gate-build GATE_BUILD=$$build || failed="$$failed $$build"; \
 	done; \
+	printf '%-28s %s\n' commit "$$(git describe --always --dirty 2>/dev/null || echo unknown)" > $$summary; \
 	for build in $(GATE_BUILDS); do \
-	  echo "== $$build"; cat $(GATE_DIR)/$$build/summary.txt 2>/dev/null || echo "no summary"; \
+	  echo "== $$build" >> $$summary; \
+	  if [ -s $(GATE_DIR)/$$build/summary.txt ]; then \
+	    cat $(GATE_DIR)/$$build/summary.txt >> $$summary; \
+	  else \
+	    echo "no summary" >> $$summary; failed="$$failed $${build}_summary"; \
+	  fi; \
 	done; \
-	test -z "$$failed" || { echo "gate failed:$$failed"; exit 1; }
+	peak=$$(sed -n 's/^[a-z_0-9]* *[0-9]* s, \([0-9]*\) MB$$/\1/p' $$summary | sort -n | tail -n 1); \
+	printf '%-28s %s\n' wall_s $$(( $$(date +%s) - start )) largest_step_mb "$${peak:-none}" >> $$summary; \
+	if [ -n "$$failed" ]; then echo "gate failed:$$failed" >> $$summary; else echo "gate passed" >> $$summary; fi; \
+	cat $$summary; \
+	test -z "$$failed"
 
 # Replays of one build, for gate-build and gate-replay; needs summary and
 # failed in the shell
@@ -223,7 +242,7 @@ if [ -z "$$failed" ]; then \
       icarus) \
         mkdir -p $(GATE_BUILD_DIR)/icarus; \
         [ -n "$(GATE_KEEP)" ] || { echo "no units for Icarus Verilog"; failed="$$failed icarus"; }; \
-        for unit in $(GATE_KEEP); do \
+        for unit in $(GATE_ICARUS_ITEMS); do \
           while [ $$(ls $(GATE_BUILD_DIR)/icarus | grep -c '\.running$$') -ge $(GATE_ICARUS_JOBS) ]; do \
             sleep 5; \
           done; \
@@ -235,7 +254,9 @@ if [ -z "$$failed" ]; then \
             fi; \
             printf '%-28s %s\n' icarus_build_$$unit "$$($(call GATE_PEAK,$(GATE_BUILD_DIR)/icarus/$$unit.build.log))" \
               > $(GATE_BUILD_DIR)/icarus/$$unit.summary; \
-            for test in $(GATE_ICARUS_TESTS); do \
+            tests="$(GATE_ICARUS_TESTS)"; \
+            case " $(GATE_ICARUS_ALL_TESTS) " in *" $$unit "*) tests="$(GATE_TESTS)";; esac; \
+            for test in $$tests; do \
               [ -f $(GATE_BUILD_DIR)/icarus/$$unit.vvp ] || { unit_failed="$$unit_failed icarus_$${unit}_$$test"; continue; }; \
               $(call GATE_ICARUS_RUN,$$unit,$$test); status=$$?; \
               log=$(GATE_BUILD_DIR)/icarus/$$unit.$$test.log; \
@@ -250,7 +271,7 @@ if [ -z "$$failed" ]; then \
             rm -f $(GATE_BUILD_DIR)/icarus/$$unit.running ) & \
         done; \
         wait; \
-        for unit in $(GATE_KEEP); do \
+        for unit in $(GATE_ICARUS_ITEMS); do \
           cat $(GATE_BUILD_DIR)/icarus/$$unit.summary >> $$summary 2>/dev/null; \
           if [ -f $(GATE_BUILD_DIR)/icarus/$$unit.failed ]; then \
             failed="$$failed$$(cat $(GATE_BUILD_DIR)/icarus/$$unit.failed)"; \
@@ -273,7 +294,7 @@ if [ -z "$$failed" ]; then \
     esac; \
   done; \
 fi; \
-for log in $(GATE_BUILD_DIR)/icarus/*.log $(GATE_BUILD_DIR)/sim/*.log; do \
+for log in $(foreach simulator,$(GATE_SIMULATORS_$(GATE_BUILD)),$(GATE_BUILD_DIR)/$(simulator)/*.log); do \
   [ -f $$log ] && grep -q 'cycles replayed' $$log || continue; \
   line=$$(grep -h '^[0-9]* cycles replayed' $$log) && \
     printf '%-28s %s\n' "$$(basename $$(dirname $$log))/$$(basename $$log .log)" "$$line" >> $$summary; \
@@ -285,14 +306,13 @@ gate-build:
 	@rm -rf $(GATE_BUILD_DIR) && mkdir -p $(GATE_BUILD_DIR)
 	@summary=$(GATE_BUILD_DIR)/summary.txt; failed=""; \
 	printf '%-28s %s\n' list $(GATE_LIST_$(GATE_BUILD)) channels $(GATE_CHANNELS_$(GATE_BUILD)) > $$summary; \
-	start=$$(date +%s); \
 	if $(GATE_SYNTH) && test -s $(GATE_NETLIST); then \
 	  sed -n 's/^\(cells\|registers\) */\1 /p' $(GATE_BUILD_DIR)/synth/summary.txt | \
 	    while read name value; do printf '%-28s %s\n' $$name $$value; done >> $$summary; \
 	else \
 	  tail -n 20 $(GATE_BUILD_DIR)/synth/synth.log; failed="synthesis"; \
 	fi; \
-	printf '%-28s %s\n' synthesis_s $$(( $$(date +%s) - start )) >> $$summary; \
+	printf '%-28s %s\n' synthesis "$$($(call GATE_PEAK,$(GATE_BUILD_DIR)/synth/synth.log))" >> $$summary; \
 	if [ -z "$$failed" ]; then \
 	  if $(GATE_OPTION_CHECK); then \
 	    sed 's/^/    /' $(GATE_BUILD_DIR)/synth/options.txt >> $$summary; \
@@ -308,24 +328,26 @@ gate-build:
 	  fi; \
 	fi; \
 	for test in $(GATE_TESTS); do \
-	  start=$$(date +%s); \
 	  $(call GATE_RECORD,$$test); status=$$?; \
 	  log=$(GATE_BUILD_DIR)/vectors/$$test/record.log; \
 	  if [ $$status -ne 0 ] || ! $(call GATE_JUDGE,$$log,PASS $$test) || \
 	     ! test -s $(GATE_BUILD_DIR)/vectors/$$test/count.hex; then \
 	    failed="$$failed record_$$test"; \
 	  fi; \
-	  printf '%-28s %s\n' record_$${test}_s $$(( $$(date +%s) - start )) >> $$summary; \
+	  printf '%-28s %s\n' record_$$test "$$($(call GATE_PEAK,$$log))" >> $$summary; \
 	done; \
 	$(GATE_REPLAY); \
 	test -z "$$failed" || { echo "gate-build $(GATE_BUILD) failed:$$failed" | tee -a $$summary; exit 1; }
 
-# Replays alone, on the netlist and recordings of an earlier gate-build
+# Replays alone, on the netlist and recordings of an earlier gate-build. The
+# results of simulators left out of GATE_SIMULATORS_<build> are kept.
 gate-replay:
 	@test -s $(GATE_NETLIST) || { echo "gate-replay needs the netlist of make gate-build GATE_BUILD=$(GATE_BUILD)"; exit 1; }
 	@summary=$(GATE_BUILD_DIR)/summary.txt; failed=""; \
-	rm -rf $(GATE_BUILD_DIR)/icarus $(GATE_BUILD_DIR)/sim; \
-	sed -i '/^\(icarus\|sim\|gate-build\)/d' $$summary; \
+	for simulator in $(GATE_SIMULATORS_$(GATE_BUILD)); do \
+	  rm -rf $(GATE_BUILD_DIR)/$$simulator; sed -i "/^$$simulator/d" $$summary; \
+	done; \
+	sed -i '/^\(gate-build\|gate-replay\)/d' $$summary; \
 	$(GATE_REPLAY); \
 	test -z "$$failed" || { echo "gate-replay $(GATE_BUILD) failed:$$failed" | tee -a $$summary; exit 1; }
 
