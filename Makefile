@@ -32,7 +32,7 @@ LIST_min     = $(RTL_MIN)
 VERILATOR_LINT = verilator --lint-only -Wall --timescale 1ns/1ps lint/verilator.vlt
 SLANG_LINT     = slang --quiet --timescale 1ns/1ps -Wextra -Werror -f lint/slang.f
 
-.PHONY: all ci lint test elab test-python scenes accuracy throughput latency image coverage formal mutants synth synth-unit pnr pnr-unit equiv gate gate-build gate-replay tool-versions clean
+.PHONY: all ci lint test elab test-python scenes accuracy throughput latency image coverage formal mutants synth synth-unit pnr pnr-unit pnr-steps equiv gate gate-build gate-replay tool-versions clean
 
 all: ci
 
@@ -182,14 +182,23 @@ pnr:
 	test -z "$$failed" || { echo "pnr failed:$$failed"; exit 1; }
 endif
 
+# The commit, the state of the tree at the start, and the wall time and peak
+# memory of the steps are kept beside the figures of the unit. The peak is
+# that of the largest single process.
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "pnr-unit needs UNIT=<module>"; exit 1; }
 	rm -rf $(PNR_DIR)/$(UNIT) && mkdir -p $(PNR_DIR)/$(UNIT)
 	echo $(CHANNELS) > $(PNR_DIR)/$(UNIT)/channels
+	git rev-parse HEAD > $(PNR_DIR)/$(UNIT)/commit
+	if git diff --quiet HEAD --; then echo clean; else echo modified; fi > $(PNR_DIR)/$(UNIT)/tree
+	/usr/bin/time -f 'wall_s %e\npeak_kb %M' -o $(PNR_DIR)/$(UNIT)/usage.txt \
+	  $(MAKE) --no-print-directory pnr-steps UNIT=$(UNIT) CHANNELS=$(CHANNELS)
+	$(PNR_REPORT) $(PNR_DIR)/$(UNIT)
+
+pnr-steps:
 	$(call PNR_SYNTH,$(UNIT),$(CHANNELS))
 	$(call PNR_FLOW,$(UNIT))
 	$(call PNR_EQUIV,$(UNIT),$(CHANNELS))
-	$(PNR_REPORT) $(PNR_DIR)/$(UNIT)
 
 equiv:
 	@test -n "$(UNIT)" || { echo "equiv needs UNIT=<module>"; exit 1; }
