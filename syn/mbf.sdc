@@ -57,3 +57,21 @@ if {[llength [get_ports -quiet i_alloc_ctx*]] > 0} {
   # arrives after the line-table read and the sequencer's decision
   set_input_delay -clock clk -max $alloc_in [get_ports {i_alloc i_alloc_ctx*}]
 }
+
+# Delayed sample, mbf_dbuf to the weight multipliers of mbf_rot. The sample
+# leaves a register of mbf_dbuf, so its share is the clock tree, the
+# clock-to-output time and the wire across. The rest of the cycle goes to the
+# multiplier of each lane.
+set sample_out    12.325
+set sample_in     [expr {$unit_cycle - $sample_out}]
+set dbuf_sample   [expr {[llength [get_ports -quiet o_sample*]] > 0 && [llength [get_ports -quiet i_next_ptr*]] > 0}]
+set rot_sample    [expr {[llength [get_ports -quiet i_sample*]] > 0 && [llength [get_ports -quiet i_front_depth*]] > 0}]
+
+if {$dbuf_sample} {
+  # weight multiplier of a rotation lane
+  set_output_delay -clock clk -max $sample_out [get_ports o_sample*]
+}
+if {$rot_sample} {
+  # output register of the delay buffer and the wire to the lane
+  set_input_delay -clock clk -max $sample_in [get_ports i_sample*]
+}
