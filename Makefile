@@ -184,7 +184,8 @@ endif
 
 # The commit, the state of the tree at the start, and the wall time and peak
 # memory of the steps are kept beside the figures of the unit. The peak is
-# that of the largest single process.
+# that of the largest single process. A unit whose steps stop still gets a
+# summary that names the miss.
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "pnr-unit needs UNIT=<module>"; exit 1; }
 	rm -rf $(PNR_DIR)/$(UNIT) && mkdir -p $(PNR_DIR)/$(UNIT)
@@ -192,8 +193,8 @@ pnr-unit:
 	git rev-parse HEAD > $(PNR_DIR)/$(UNIT)/commit
 	if git diff --quiet HEAD --; then echo clean; else echo modified; fi > $(PNR_DIR)/$(UNIT)/tree
 	/usr/bin/time -f 'wall_s %e\npeak_kb %M' -o $(PNR_DIR)/$(UNIT)/usage.txt \
-	  $(MAKE) --no-print-directory pnr-steps UNIT=$(UNIT) CHANNELS=$(CHANNELS)
-	$(PNR_REPORT) $(PNR_DIR)/$(UNIT)
+	  $(MAKE) --no-print-directory pnr-steps UNIT=$(UNIT) CHANNELS=$(CHANNELS); \
+	  $(PNR_REPORT) $(PNR_DIR)/$(UNIT) --steps-status $$?
 
 pnr-steps:
 	$(call PNR_SYNTH,$(UNIT),$(CHANNELS))

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# report.py : layout and equivalence figures of one unit
+# report.py : layout and equivalence figures of the units
 # ============================================================================
 
 import argparse
@@ -22,16 +22,34 @@ REQUIRED = [
     "cells", "macros", "area", "utilization", "nets", "unrouted", "routed", "router_drc_lines", "drc"
 ]
 
+EQUIVALENCE = {
+    0: "equivalent",
+    1: "not equivalent",
+    2: "no answer",
+    3: "netlist refused",
+    4: "job or reference refused",
+    5: "checker could not run",
+}
+
+# Units laid out as one lane rather than at a channel count
+SCOPE_TEXT = {"mbf_rot_lane": "one pair"}
+
+KEY_WIDTH = 24
+
 
 class ReportError(Exception):
     pass
 
 
-def read_signoff(path):
+def read_text(path):
     if not path.is_file():
         raise ReportError(f"missing report {path}")
+    return path.read_text()
+
+
+def read_signoff(path):
     figures = {}
-    for number, line in enumerate(path.read_text().splitlines(), 1):
+    for number, line in enumerate(read_text(path).splitlines(), 1):
         if not line.strip():
             continue
         for pattern, kind in LINE_RULES:
@@ -64,59 +82,88 @@ def read_signoff(path):
 
 def read_equivalence(folder):
     path = folder / "exit_code"
-    if not path.is_file():
-        raise ReportError(f"missing report {path}")
-    text = path.read_text().strip()
+    text = read_text(path).strip()
     if not re.fullmatch(r"\d+", text):
         raise ReportError(f"{path}: unparsed line: {text}")
     code = int(text)
-    meaning = {
-        0: "equivalent",
-        1: "not equivalent",
-        2: "no answer",
-        3: "netlist refused",
-        4: "job or reference refused",
-        5: "checker could not run",
-    }
-    return code, meaning.get(code, f"exit {code}")
+    return code, EQUIVALENCE.get(code, f"exit {code}")
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("unit_dir", type=pathlib.Path)
-    args = parser.parse_args()
+def read_run(unit_dir):
+    """Channel count, commit, tree state, wall time and peak memory of a run."""
+    run = {}
 
-    unit_dir = args.unit_dir
+    channels_path = unit_dir / "channels"
+    channels = read_text(channels_path).strip()
+    if not channels.isdigit():
+        raise ReportError(f"{channels_path}: unparsed line: {channels}")
+    run["channels"] = channels
+
+    commit_path = unit_dir / "commit"
+    commit = read_text(commit_path).strip()
+    if not re.fullmatch(r"[0-9a-f]{40}", commit):
+        raise ReportError(f"{commit_path}: unparsed line: {commit}")
+    run["commit"] = commit
+
+    tree_path = unit_dir / "tree"
+    tree = read_text(tree_path).strip()
+    if tree not in ("clean", "modified"):
+        raise ReportError(f"{tree_path}: unparsed line: {tree}")
+    run["tree"] = tree
+
+    # The timer writes a line of its own ahead of the figures when the steps fail
+    usage_path = unit_dir / "usage.txt"
+    for number, line in enumerate(read_text(usage_path).splitlines(), 1):
+        match = re.fullmatch(r"(wall_s|peak_kb) (\d+(?:\.\d+)?)", line.strip())
+        if match:
+            run[match[1]] = float(match[2])
+        elif not line.startswith("Command exited with non-zero status"):
+            raise ReportError(f"{usage_path}:{number}: unparsed line: {line}")
+    for name in ("wall_s", "peak_kb"):
+        if name not in run:
+            raise ReportError(f"{usage_path}: missing sections: {name}")
+    return run
+
+
+def key(name):
+    return f"{name:<{KEY_WIDTH}}"
+
+
+def summarize(unit_dir, steps_status):
     unit = unit_dir.name
+    lines = [f"{key('unit')} {unit}"]
     misses = []
-    lines = [f"{'unit':<24} {unit}"]
 
     try:
-        channels_path = unit_dir / "channels"
-        if not channels_path.is_file():
-            raise ReportError(f"missing report {channels_path}")
-        channels = channels_path.read_text().strip()
-        if not channels.isdigit():
-            raise ReportError(f"{channels_path}: unparsed line: {channels}")
+        run = read_run(unit_dir)
+        lines.append(f"{key('channels')} {run['channels']}")
+        lines.append(f"{key('commit')} {run['commit']}")
+        lines.append(f"{key('tree')} {run['tree']}")
+        lines.append(f"{key('wall time s')} {run['wall_s']:.0f}")
+        lines.append(f"{key('peak memory MB')} {run['peak_kb'] / 1024:.0f}")
+        if steps_status != 0:
+            raise ReportError(f"synthesis, layout or equivalence stopped with exit {steps_status}")
         signoff = read_signoff(unit_dir / "reports" / "ihp-sg13g2" / unit / "base" / "6_signoff.rpt")
         equiv_code, equiv_text = read_equivalence(unit_dir / "equiv")
     except ReportError as error:
         print(f"{unit}: {error}", file=sys.stderr)
+        lines.append(f"{key('result')} fail")
+        lines.append(f"{key('miss')} {error}")
+        (unit_dir / "summary.txt").write_text("\n".join(lines) + "\n")
         return 1
 
-    lines.append(f"{'channels':<24} {channels}")
-    lines.append(f"{'cells':<24} {signoff['cells']} ({signoff['macros']} macros)")
-    lines.append(f"{'area um2':<24} {signoff['area']:.0f}")
-    lines.append(f"{'utilization %':<24} {signoff['utilization']:.1f}")
+    lines.append(f"{key('cells')} {signoff['cells']} ({signoff['macros']} macros)")
+    lines.append(f"{key('area um2')} {signoff['area']:.0f}")
+    lines.append(f"{key('utilization %')} {signoff['utilization']:.1f}")
     for corner in CORNERS:
         for check in CHECKS:
             slack = signoff[("slack", corner, check)]
-            lines.append(f"{f'{check} slack {corner} ns':<24} {slack:.3f}")
+            lines.append(f"{key(f'{check} slack {corner} ns')} {slack:.3f}")
             if slack < 0:
                 misses.append(f"negative {check} slack at the {corner} corner ({slack:.3f} ns)")
-    lines.append(f"{'nets':<24} {signoff['nets']} ({signoff['unrouted']} unrouted)")
-    lines.append(f"{'drc':<24} {signoff['drc']}")
-    lines.append(f"{'equivalence':<24} {equiv_text}")
+    lines.append(f"{key('nets')} {signoff['nets']} ({signoff['unrouted']} unrouted)")
+    lines.append(f"{key('drc')} {signoff['drc']}")
+    lines.append(f"{key('equivalence')} {equiv_text}")
 
     if signoff["unrouted"] != 0 or signoff["routed"] != "yes":
         misses.append(f"{signoff['unrouted']} nets unrouted")
@@ -127,12 +174,107 @@ def main():
     if equiv_code != 0:
         misses.append(f"equivalence: {equiv_text}")
 
-    lines.append(f"{'result':<24} {'pass' if not misses else 'fail'}")
-    lines += [f"{'miss':<24} {miss}" for miss in misses]
+    lines.append(f"{key('result')} {'pass' if not misses else 'fail'}")
+    lines += [f"{key('miss')} {miss}" for miss in misses]
     text = "\n".join(lines) + "\n"
     (unit_dir / "summary.txt").write_text(text)
     print(text, end="")
     return 1 if misses else 0
+
+
+# ----------------------------------------------------------------------------
+# Rows of the results tables
+# ----------------------------------------------------------------------------
+def read_summary(unit_dir):
+    path = unit_dir / "summary.txt"
+    summary = {"miss": []}
+    for number, line in enumerate(read_text(path).splitlines(), 1):
+        name, value = line[:KEY_WIDTH].strip(), line[KEY_WIDTH:].strip()
+        if not name or not value:
+            raise ReportError(f"{path}:{number}: unparsed line: {line}")
+        if name == "miss":
+            summary["miss"].append(value)
+        else:
+            summary[name] = value
+    if "cells" not in summary:
+        raise ReportError(f"{path}: no figures, the run stopped: {'; '.join(summary['miss'])}")
+    return summary
+
+
+def number(text):
+    return f"{int(text):,}"
+
+
+def result_rows(unit_dirs):
+    rows = []
+    for unit_dir in unit_dirs:
+        summary = read_summary(unit_dir)
+        unit = summary["unit"]
+        cells = re.fullmatch(r"(\d+) \((\d+) macros\)", summary["cells"])
+        nets = re.fullmatch(r"(\d+) \((\d+) unrouted\)", summary["nets"])
+        if not cells or not nets:
+            raise ReportError(f"{unit_dir / 'summary.txt'}: unparsed cells or nets")
+        routed = int(nets[1]) - int(nets[2])
+        fields = [
+            f"``{unit}``",
+            SCOPE_TEXT.get(unit, summary["channels"]),
+            f"{number(cells[1])} ({cells[2]})",
+            f"{float(summary['area um2']) / 1e6:.2f}",
+            f"{float(summary['utilization %']):.0f}",
+            f"{summary['setup slack slow ns']} / {summary['setup slack fast ns']}",
+            f"{summary['hold slack slow ns']} / {summary['hold slack fast ns']}",
+            f"{routed:,} of {int(nets[1]):,}",
+            summary["drc"],
+            summary["equivalence"],
+            f"``make pnr UNIT={unit}``",
+        ]
+        rows.append("   * - " + fields[0])
+        rows += [f"     - {field}" for field in fields[1:]]
+    return rows
+
+
+def usage_rows(unit_dirs):
+    rows = []
+    for unit_dir in unit_dirs:
+        summary = read_summary(unit_dir)
+        minutes, seconds = divmod(int(summary["wall time s"]), 60)
+        peak_gb = int(summary["peak memory MB"]) / 1024
+        rows.append(f"{'``' + summary['unit'] + '``':<22} {minutes:>3} min {seconds:02d} s  "
+                    f"{peak_gb:>6.1f} GB  {summary['result']}")
+    return rows
+
+
+def commits(unit_dirs):
+    runs = {}
+    for unit_dir in unit_dirs:
+        summary = read_summary(unit_dir)
+        runs.setdefault((summary["commit"], summary["tree"]), []).append(summary["unit"])
+    return [f"commit {commit} ({tree} tree): {' '.join(units)}" for (commit, tree), units in runs.items()]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("unit_dirs", type=pathlib.Path, nargs="+")
+    parser.add_argument("--steps-status", type=int, default=0,
+                        help="exit code of the synthesis, layout and equivalence steps")
+    parser.add_argument("--table", choices=("results", "usage"),
+                        help="print rows of a results table from the summaries of the units")
+    args = parser.parse_args()
+
+    if args.table is None:
+        if len(args.unit_dirs) != 1:
+            parser.error("one unit folder without --table")
+        return summarize(args.unit_dirs[0], args.steps_status)
+
+    try:
+        rows = result_rows(args.unit_dirs) if args.table == "results" else usage_rows(args.unit_dirs)
+        for line in commits(args.unit_dirs):
+            print(f".. {line}")
+    except ReportError as error:
+        print(error, file=sys.stderr)
+        return 1
+    print("\n".join(rows))
+    return 0
 
 
 if __name__ == "__main__":
