@@ -227,6 +227,10 @@ module mbf_rot_nco
   logic   [       ACC_W-1:0] start_freq;
   logic   [  NCO_FREQ_W-1:0] line_omega;
   logic   [  NCO_FREQ_W-1:0] start_omega;
+  logic   [       ACC_W-1:0] start_slope_ext;
+  logic   [    SLOPE_FRAC:0] start_fraction_sum;
+  logic   [  NCO_FREQ_W-1:0] start_whole_sum;
+  logic   [  NCO_FREQ_W-1:0] start_whole_sum_carry;
 
   // Next segment of a chain, which is entered while it is in use, and the
   // slope of the segment itself
@@ -248,9 +252,21 @@ module mbf_rot_nco
     return used && ({1'b0, depth} + 1'b1 >= {1'b0, start});
   endfunction
 
+  // The first step of the shadow line is split as the running step is, so
+  // that no adder spans the 40 bits here either
+  assign start_slope_ext = ACC_W'(start_ahead_r.slope);
+  assign start_fraction_sum = {1'b0, shadow_freq_r[SLOPE_FRAC-1:0]} +
+      {1'b0, start_slope_ext[SLOPE_FRAC-1:0]};
+  assign start_whole_sum = shadow_freq_r[ACC_W-1:SLOPE_FRAC] + start_slope_ext[ACC_W-1:SLOPE_FRAC];
+  assign start_whole_sum_carry = shadow_freq_r[ACC_W-1:SLOPE_FRAC] +
+      start_slope_ext[ACC_W-1:SLOPE_FRAC] + 1'b1;
+
   always_ff @(posedge i_clk) begin
     start_ahead_r <= look_ahead(setup_segment_r, setup_used_r, i_shadow_segments);
-    start_stay_r  <= shadow_freq_r + ACC_W'(start_ahead_r.slope);
+    start_stay_r <= {
+      start_fraction_sum[SLOPE_FRAC] ? start_whole_sum_carry : start_whole_sum,
+      start_fraction_sum[SLOPE_FRAC-1:0]
+    };
   end
 
   // Step within a segment. The fraction and the frequency word are added
