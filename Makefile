@@ -32,7 +32,7 @@ LIST_min     = $(RTL_MIN)
 VERILATOR_LINT = verilator --lint-only -Wall --timescale 1ns/1ps lint/verilator.vlt
 SLANG_LINT     = slang --quiet --timescale 1ns/1ps -Wextra -Werror -f lint/slang.f
 
-.PHONY: all ci lint test elab test-python scenes accuracy throughput latency image coverage formal mutants synth synth-min synth-unit pnr pnr-unit equiv gate gate-build gate-replay tool-versions clean
+.PHONY: all ci lint test elab test-python scenes accuracy throughput latency image coverage formal mutants synth synth-min synth-unit pnr pnr-unit pnr-steps equiv gate gate-build gate-replay tool-versions clean
 
 all: ci
 
@@ -181,24 +181,42 @@ synth-unit:
 CHANNELS ?= $(or $(PNR_CHANNELS_$(UNIT)),$(PNR_FULL_CHANNELS))
 PNR_REPORT = $(PYTHON) pnr/report.py
 
+# Without UNIT every unit of units.mk is laid out, PNR_JOBS at a time, each
+# with PNR_CORES cores. Every unit runs to its end, and the target fails at
+# the end when any unit missed.
+PNR_JOBS ?= 1
+
 ifdef UNIT
 pnr: pnr-unit
 else
 pnr:
-	@failed=""; for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
-	done; \
-	test -z "$$failed" || { echo "pnr failed:$$failed"; exit 1; }
+	@rm -f $(PNR_DIR)/failed && mkdir -p $(PNR_DIR)
+	-@$(MAKE) --no-print-directory -j$(PNR_JOBS) $(addprefix pnr-each-,$(PNR_UNITS))
+	@test ! -s $(PNR_DIR)/failed || { echo "pnr failed:" $$(cat $(PNR_DIR)/failed); exit 1; }
 endif
 
+pnr-each-%:
+	@$(MAKE) --no-print-directory pnr-unit UNIT=$* > $(PNR_DIR)/$*.log 2>&1 || echo $* >> $(PNR_DIR)/failed
+	@echo "pnr $*: $$(grep -m1 '^result' $(PNR_DIR)/$*/summary.txt 2>/dev/null || echo 'no summary')"
+
+# The commit, the state of the tree at the start, and the wall time and peak
+# memory of the steps are kept beside the figures of the unit. The peak is
+# that of the largest single process. A unit whose steps stop still gets a
+# summary that names the miss.
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "pnr-unit needs UNIT=<module>"; exit 1; }
 	rm -rf $(PNR_DIR)/$(UNIT) && mkdir -p $(PNR_DIR)/$(UNIT)
 	echo $(CHANNELS) > $(PNR_DIR)/$(UNIT)/channels
+	git rev-parse HEAD > $(PNR_DIR)/$(UNIT)/commit
+	if git diff --quiet HEAD --; then echo clean; else echo modified; fi > $(PNR_DIR)/$(UNIT)/tree
+	/usr/bin/time -f 'wall_s %e\npeak_kb %M' -o $(PNR_DIR)/$(UNIT)/usage.txt \
+	  $(MAKE) --no-print-directory pnr-steps UNIT=$(UNIT) CHANNELS=$(CHANNELS); \
+	  $(PNR_REPORT) $(PNR_DIR)/$(UNIT) --steps-status $$?
+
+pnr-steps:
 	$(call PNR_SYNTH,$(UNIT),$(CHANNELS))
 	$(call PNR_FLOW,$(UNIT))
 	$(call PNR_EQUIV,$(UNIT),$(CHANNELS))
-	$(PNR_REPORT) $(PNR_DIR)/$(UNIT)
 
 equiv:
 	@test -n "$(UNIT)" || { echo "equiv needs UNIT=<module>"; exit 1; }
