@@ -433,10 +433,20 @@ task automatic trig_find_swap();
                       trig_swaps[newest].target));
 endtask
 
+// Cycle in which a line-table write of word 0 completes, as its ADC sample
+longint trig_landed = -1;
+logic [APB_ADDR_W-1:0] trig_watch = '1;
+
+always @(posedge clk) begin
+  if (psel && penable && pready && pwrite && !pslverr && paddr == trig_watch) trig_landed = adc_index;
+end
+
 task automatic test_trig_word0_swap();
   localparam int FRAME = 3;
-  localparam int TRAIN = 5;
-  localparam int WRITE_AFTER = 1;
+  localparam int TRAIN = 4;
+  localparam int LEAD = 30;
+  localparam int EARLIEST = -8;
+  int          spacing = 1;
   line_entry_t bank_lines[2][$];
   longint      sample;
   longint      last;
@@ -445,7 +455,9 @@ task automatic test_trig_word0_swap();
   int          shadow;
   int          iteration = 0;
   int          waits_max = 0;
+  int          landings[int];
   logic [31:0] value;
+  void'($value$plusargs("SPACING=%d", spacing));
   for (int i = 0; i < FRAME; i++) begin
     bank_lines[0].push_back(trig_entry(tx_desc_t'(50 + i), 1, 16 + 8 * i));
     bank_lines[1].push_back(trig_entry(tx_desc_t'(50 + i), 2, 16 + 8 * i));
@@ -458,115 +470,118 @@ task automatic test_trig_word0_swap();
   trig_swaps.delete();
   trig_sent.delete();
 
-  for (int spacing = 1; spacing <= 3; spacing++) begin
-    for (int ahead = 0; ahead < 3; ahead++) begin
-      for (int at_frame = 0; at_frame < 2; at_frame++) begin
-        for (int offset = 0; offset < spacing; offset++) begin
-          trig_swap_t  swap;
-          line_entry_t changed;
-          line_words_t encoded;
-          int          target;
-          int          cursor;
-          int          positions[$];
-          int          shadow_index = (shadow == shadow_bank) ? 0 : 1;
-          int          previous = (trig_swaps.size() > 0) ? trig_swaps[$].taken : -1;
-          int          after = -1;
-          longint      first;
-          longint      landed;
-          logic [31:0] in_use;
+  for (int ahead = 0; ahead < FRAME; ahead++) begin
+    for (int at_frame = 0; at_frame < 2; at_frame++) begin
+      for (int offset = EARLIEST; offset <= TRAIN * spacing + 2; offset++) begin
+        trig_swap_t  swap;
+        line_entry_t changed;
+        line_words_t encoded;
+        int          target;
+        int          cursor;
+        int          shadow_index = (shadow == shadow_bank) ? 0 : 1;
+        int          previous = (trig_swaps.size() > 0) ? trig_swaps[$].taken : -1;
+        int          after = -1;
+        longint      lead;
+        longint      first;
+        logic [31:0] in_use;
 
-          // The shadow bank is free once the last line that used it is gone
-          do begin
-            read_reg(REG_BANKS, in_use);
-          end while (in_use[8+4*shadow+TABLE_LINE]);
+        // The shadow bank is free once the last line that used it is gone
+        do begin
+          read_reg(REG_BANKS, in_use);
+        end while (in_use[8+4*shadow+TABLE_LINE]);
 
-          // Train of triggers from the walk position on. The transmitter
-          // keeps its own frame, so a written entry gives a token.
-          first = next_firing_sample(40);
-          cursor = walk.position;
-          for (int k = 0; k < TRAIN; k++) begin
-            fire(first + longint'(k) * spacing, tx_desc_t'(50 + cursor));
-            trig_sent.push_back(tx_desc_t'(50 + cursor));
-            positions.push_back(walk.position);
-            cursor = (cursor + 1) % FRAME;
-          end
-          last = first + longint'(TRAIN - 1) * spacing;
-
-          // Refused write of the active bank, the shadow write, then the swap
-          wait_sample(first + longint'(WRITE_AFTER * spacing + offset) - 2);
-          target = trig_next(positions[WRITE_AFTER-1], ahead);
-          changed = bank_lines[shadow_index][target];
-          if (iteration % 2 == 0) changed.valid = !changed.valid;
-          else changed.tx_desc = (changed.tx_desc >= 90) ? changed.tx_desc - 40 : changed.tx_desc + 40;
-          encoded = encode_line_entry(changed);
-          u_apb.apb_write(line_word_addr(active, target, 0), encoded[0][31:0], 1'b1);
-          write_reg(line_word_addr(shadow, target, 0), encoded[0][31:0]);
-          landed = adc_index - 1;
-          if (u_apb.last_wait_states > waits_max) waits_max = u_apb.last_wait_states;
-          if (u_apb.last_wait_states > TRIG_LINE_WRITE_WAITS) begin
-            tb_error($sformatf("word 0 write waited %0d cycles", u_apb.last_wait_states));
-          end
-          bank_lines[shadow_index][target] = changed;
-          write_reg(REG_SWAP, 32'(1) << ((at_frame ? SWAP_AT_FRAME_LSB : SWAP_AT_LINE_LSB) +
-                                         TABLE_LINE));
-          request = adc_index;
-
-          // Relaxed triggers until the swap has applied, then a frame more,
-          // so that a queued trigger is decided on the written entry
-          wait_sample(last + 1);
-          sample = last + TRIG_STEP;
-          forever begin
-            read_reg(REG_SWAP, value);
-            if (value[SWAP_AT_LINE_LSB+TABLE_LINE] == 1'b0) break;
-            fire(sample, tx_desc_t'(50 + cursor));
-            trig_sent.push_back(tx_desc_t'(50 + cursor));
-            cursor = (cursor + 1) % FRAME;
-            last = sample;
-            sample += TRIG_STEP;
-            wait_sample(last + 8);
-          end
-          for (int k = 0; k < FRAME; k++) begin
-            fire(sample, tx_desc_t'(50 + cursor));
-            trig_sent.push_back(tx_desc_t'(50 + cursor));
-            cursor = (cursor + 1) % FRAME;
-            last = sample;
-            sample += TRIG_STEP;
-          end
-          trig_settle(last);
-
-          // Candidates arrived within the decision lag before the request,
-          // and no later than the first trigger after it that may take it
-          swap.first = -1;
-          foreach (trig_sent[t]) begin
-            longint arrived = u_scoreboard.triggers[t].sample;
-            if (t <= previous) continue;
-            if (swap.first < 0 && arrived >= request - TRIG_DECISION_LAG) swap.first = t;
-            if (after < 0 && arrived > request) after = t;
-          end
-          if (swap.first < 0) test_fail($sformatf("swap %0d: no trigger after the request", iteration));
-          swap.last = (after < 0) ? trig_sent.size() - 1 : after + (at_frame ? FRAME - 1 : 0);
-          if (swap.last > trig_sent.size() - 1) swap.last = trig_sent.size() - 1;
-          swap.at_frame = at_frame;
-          swap.taken = -1;
-          swap.target = target;
-          swap.table_after = bank_lines[shadow_index];
-          trig_swaps.push_back(swap);
-          trig_find_swap();
-          use_entries(bank_lines[shadow_index]);
-          $display("TRIG: swap %0d spacing %0d entry %0d ahead %0d, write landed %0d samples after the first trigger, swap requested at %0d",
-                   iteration, spacing, target, ahead, landed - first, request - first);
-
-          read_reg(REG_BANKS, value);
-          if (value[TABLE_LINE] != shadow[0]) begin
-            test_fail($sformatf("BANKS 0x%08h after swap %0d", value, iteration));
-          end
-          begin
-            int swapped = active;
-            active = shadow;
-            shadow = swapped;
-          end
-          iteration++;
+        // A lead line takes the front, so that no setup reads the table while
+        // the train waits in the firing queue. The transmitter keeps its own
+        // frame, so a written entry gives a token.
+        lead = next_firing_sample(40);
+        cursor = walk.position;
+        target = trig_next(walk.position, 1 + ahead);
+        first = lead + LEAD;
+        for (int k = 0; k <= TRAIN; k++) begin
+          longint at = (k == 0) ? lead : first + longint'(k - 1) * spacing;
+          fire(at, tx_desc_t'(50 + cursor));
+          trig_sent.push_back(tx_desc_t'(50 + cursor));
+          cursor = (cursor + 1) % FRAME;
         end
+        last = first + longint'(TRAIN - 1) * spacing;
+
+        // Refused write of the active bank, the shadow write, then the swap
+        changed = bank_lines[shadow_index][target];
+        if (iteration % 2 == 0) changed.valid = !changed.valid;
+        else changed.tx_desc = (changed.tx_desc >= 90) ? changed.tx_desc - 40 : changed.tx_desc + 40;
+        encoded = encode_line_entry(changed);
+        wait_sample(first + longint'(offset) - 2);
+        u_apb.apb_write(line_word_addr(active, target, 0), encoded[0][31:0], 1'b1);
+        trig_watch = line_word_addr(shadow, target, 0);
+        trig_landed = -1;
+        write_reg(line_word_addr(shadow, target, 0), encoded[0][31:0]);
+        if (u_apb.last_wait_states > waits_max) waits_max = u_apb.last_wait_states;
+        if (u_apb.last_wait_states > TRIG_LINE_WRITE_WAITS) begin
+          tb_error($sformatf("word 0 write waited %0d cycles", u_apb.last_wait_states));
+        end
+        bank_lines[shadow_index][target] = changed;
+        write_reg(REG_SWAP, 32'(1) << ((at_frame ? SWAP_AT_FRAME_LSB : SWAP_AT_LINE_LSB) +
+                                       TABLE_LINE));
+        request = adc_index;
+        if (trig_landed < 0) test_fail("the shadow write was not seen on the bus");
+        if (landings.exists(int'(trig_landed - first))) landings[int'(trig_landed - first)]++;
+        else landings[int'(trig_landed - first)] = 1;
+
+        // Relaxed triggers until the swap has applied, then a frame more,
+        // so that a queued trigger is decided on the written entry
+        wait_sample(last + 1);
+        sample = last + TRIG_STEP;
+        forever begin
+          read_reg(REG_SWAP, value);
+          if (value[SWAP_AT_LINE_LSB+TABLE_LINE] == 1'b0) break;
+          fire(sample, tx_desc_t'(50 + cursor));
+          trig_sent.push_back(tx_desc_t'(50 + cursor));
+          cursor = (cursor + 1) % FRAME;
+          last = sample;
+          sample += TRIG_STEP;
+          wait_sample(last + 8);
+        end
+        for (int k = 0; k < FRAME; k++) begin
+          fire(sample, tx_desc_t'(50 + cursor));
+          trig_sent.push_back(tx_desc_t'(50 + cursor));
+          cursor = (cursor + 1) % FRAME;
+          last = sample;
+          sample += TRIG_STEP;
+        end
+        trig_settle(last);
+
+        // Candidates arrived within the decision lag before the request,
+        // and no later than the first trigger after it that may take it
+        swap.first = -1;
+        foreach (trig_sent[t]) begin
+          longint arrived = u_scoreboard.triggers[t].sample;
+          if (t <= previous) continue;
+          if (swap.first < 0 && arrived >= request - TRIG_DECISION_LAG) swap.first = t;
+          if (after < 0 && arrived > request) after = t;
+        end
+        if (swap.first < 0) test_fail($sformatf("swap %0d: no trigger after the request", iteration));
+        swap.last = (after < 0) ? trig_sent.size() - 1 : after + (at_frame ? FRAME - 1 : 0);
+        if (swap.last > trig_sent.size() - 1) swap.last = trig_sent.size() - 1;
+        swap.at_frame = at_frame;
+        swap.taken = -1;
+        swap.target = target;
+        swap.table_after = bank_lines[shadow_index];
+        trig_swaps.push_back(swap);
+        trig_find_swap();
+        use_entries(bank_lines[shadow_index]);
+        $display("TRIG: swap %0d entry %0d, write landed %0d cycles after the first queued trigger, swap requested at %0d, taken by trigger %0d",
+                 iteration, target, trig_landed - first, request - first, trig_swaps[$].taken);
+
+        read_reg(REG_BANKS, value);
+        if (value[TABLE_LINE] != shadow[0]) begin
+          test_fail($sformatf("BANKS 0x%08h after swap %0d", value, iteration));
+        end
+        begin
+          int swapped = active;
+          active = shadow;
+          shadow = swapped;
+        end
+        iteration++;
       end
     end
   end
@@ -583,7 +598,26 @@ task automatic test_trig_word0_swap();
       end
     end
   end
-  $display("TRIG: %0d swaps, longest word 0 write wait %0d cycles", iteration, waits_max);
+
+  // Writes landed before, among and after the decisions of the queued
+  // triggers. A write is not granted while the sequencer asks to read, so
+  // at one trigger per cycle it lands only after the sequencer has paused.
+  begin
+    int ahead_of = 0;
+    int among = 0;
+    int later = 0;
+    foreach (landings[offset]) begin
+      $display("TRIG: %0d writes landed %0d cycles after the first queued trigger",
+               landings[offset], offset);
+      if (offset <= 0) ahead_of++;
+      else if (offset <= (TRAIN - 1) * spacing + 1) among++;
+      else later++;
+    end
+    $display("TRIG: landing offsets before %0d, among %0d, after %0d the decisions", ahead_of, among,
+             later);
+    if (ahead_of == 0 || among == 0 || later == 0) test_fail("no write landed among the decisions");
+  end
+  $display("TRIG: %0d swaps at spacing %0d, longest word 0 write wait %0d cycles", iteration, spacing, waits_max);
   trig_check_walk_pos();
   check_trigger_record(test_name);
 endtask
