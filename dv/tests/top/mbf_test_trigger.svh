@@ -84,7 +84,9 @@ endtask
 
 // Sets ENABLE and fires the first trigger in the first enabled cycle. A
 // register write has no wait state, so an access posted in cycle C has its
-// setup phase in C + 1, PREADY in C + 2, and ENABLE is 1 from C + 3.
+// setup phase in C + 1 and PREADY in C + 2, and ENABLE is 1 from the edge
+// that ends C + 2. A trigger in the setup cycle is ignored and not recorded.
+// None is sent in the PREADY cycle itself.
 task automatic trig_enable_and_fire(int spacing, tx_desc_t descs[$], output longint last);
   logic [31:0] data;
   bit          error;
@@ -92,6 +94,7 @@ task automatic trig_enable_and_fire(int spacing, tx_desc_t descs[$], output long
   while (!u_apb.idle()) @(posedge clk);
   @(negedge clk);
   first = adc_index + 3;
+  u_tx.fire_at(first - 2, trig_desc_at(0));
   trig_burst(first, spacing, descs, last);
   u_apb.apb_post(1'b1, REG_CTRL, 32'(1) << CTRL_ENABLE_BIT);
   u_apb.apb_collect(data, error);
