@@ -201,8 +201,11 @@ task automatic test_trig_walk_pos();
   line_entry_t lines[$];
   tx_desc_t    descs[$];
   longint      last;
-  int          positions[] = '{0, 1, 2, 3, 5};
+  int          positions[$];
   logic [31:0] value;
+  void'($value$plusargs("FRAME=%d", trig_frame));
+  for (int i = 0; i <= trig_frame; i++) positions.push_back(i);
+  positions.push_back(TABLE_ENTRIES - 1);
   for (int i = 0; i < TABLE_ENTRIES; i++) lines.push_back(trig_entry(tx_desc_t'(70 + i), 1 + i % 2, 16 + 4 * i));
   apply_reset();
   restart_log();
@@ -445,11 +448,11 @@ always @(posedge clk) begin
 end
 
 task automatic test_trig_word0_swap();
-  localparam int FRAME = 3;
   localparam int TRAIN = 4;
   localparam int LEAD = 30;
   localparam int EARLIEST = -8;
   int          spacing = 1;
+  int          frame = 3;
   line_entry_t bank_lines[2][$];
   longint      sample;
   longint      last;
@@ -461,11 +464,12 @@ task automatic test_trig_word0_swap();
   int          landings[int];
   logic [31:0] value;
   void'($value$plusargs("SPACING=%d", spacing));
-  for (int i = 0; i < FRAME; i++) begin
+  void'($value$plusargs("FRAME=%d", frame));
+  for (int i = 0; i < frame; i++) begin
     bank_lines[0].push_back(trig_entry(tx_desc_t'(50 + i), 1, 16 + 8 * i));
     bank_lines[1].push_back(trig_entry(tx_desc_t'(50 + i), 2, 16 + 8 * i));
   end
-  bring_up_two_banks(bank_lines[0], bank_lines[1], FRAME);
+  bring_up_two_banks(bank_lines[0], bank_lines[1], frame);
   active = shadow_bank;
   shadow = 1 - shadow_bank;
   trig_initial = bank_lines[0];
@@ -473,7 +477,7 @@ task automatic test_trig_word0_swap();
   trig_swaps.delete();
   trig_sent.delete();
 
-  for (int ahead = 0; ahead < FRAME; ahead++) begin
+  for (int ahead = 0; ahead < frame; ahead++) begin
     for (int at_frame = 0; at_frame < 2; at_frame++) begin
       for (int offset = EARLIEST; offset <= TRAIN * spacing + 2; offset++) begin
         trig_swap_t  swap;
@@ -504,7 +508,7 @@ task automatic test_trig_word0_swap();
           longint at = (k == 0) ? lead : first + longint'(k - 1) * spacing;
           fire(at, tx_desc_t'(50 + cursor));
           trig_sent.push_back(tx_desc_t'(50 + cursor));
-          cursor = (cursor + 1) % FRAME;
+          cursor = (cursor + 1) % frame;
         end
         last = first + longint'(TRAIN - 1) * spacing;
 
@@ -539,15 +543,15 @@ task automatic test_trig_word0_swap();
           if (value[SWAP_AT_LINE_LSB+TABLE_LINE] == 1'b0) break;
           fire(sample, tx_desc_t'(50 + cursor));
           trig_sent.push_back(tx_desc_t'(50 + cursor));
-          cursor = (cursor + 1) % FRAME;
+          cursor = (cursor + 1) % frame;
           last = sample;
           sample += TRIG_STEP;
           wait_sample(last + 8);
         end
-        for (int k = 0; k < FRAME; k++) begin
+        for (int k = 0; k < frame; k++) begin
           fire(sample, tx_desc_t'(50 + cursor));
           trig_sent.push_back(tx_desc_t'(50 + cursor));
-          cursor = (cursor + 1) % FRAME;
+          cursor = (cursor + 1) % frame;
           last = sample;
           sample += TRIG_STEP;
         end
@@ -563,7 +567,7 @@ task automatic test_trig_word0_swap();
           if (after < 0 && arrived > request) after = t;
         end
         if (swap.first < 0) test_fail($sformatf("swap %0d: no trigger after the request", iteration));
-        swap.last = (after < 0) ? trig_sent.size() - 1 : after + (at_frame ? FRAME - 1 : 0);
+        swap.last = (after < 0) ? trig_sent.size() - 1 : after + (at_frame ? frame - 1 : 0);
         if (swap.last > trig_sent.size() - 1) swap.last = trig_sent.size() - 1;
         swap.at_frame = at_frame;
         swap.taken = -1;
@@ -592,7 +596,7 @@ task automatic test_trig_word0_swap();
   // The refused writes left the entries alone
   for (int bank = 0; bank < 2; bank++) begin
     int bank_index = (bank == shadow_bank) ? 0 : 1;
-    for (int i = 0; i < FRAME; i++) begin
+    for (int i = 0; i < frame; i++) begin
       line_words_t want = encode_line_entry(bank_lines[bank_index][i]);
       read_reg(line_word_addr(bank, i, 0), value);
       if (value != want[0][31:0]) begin
