@@ -14,6 +14,11 @@ localparam int TRIG_SETTLE_LIMIT = 400000;
 
 int trig_frame = 3;
 
+// The outcome of every trigger is checked against the decision rules through
+// the testbench's walk model, and its descriptor by the scoreboard. Line
+// data is not compared with the bit-true model, which has no swaps while
+// enabled and no register access timing.
+
 // ----------------------------------------------------------------------------
 // Helpers
 // ----------------------------------------------------------------------------
