@@ -200,50 +200,69 @@ endtask
 // ----------------------------------------------------------------------------
 // Entries past the frame are programmed too, so a position written beyond
 // the frame is decided on its own entry and then returns to 0. Each enable
-// is checked on its own, since descriptor numbering restarts with it.
-task automatic test_trig_walk_pos();
-  localparam int TABLE_ENTRIES = 6;
-  line_entry_t lines[$];
+// is checked on its own, since descriptor numbering restarts with it. While
+// the burst runs, writes of WALK_POS and FRAME_LEN are refused.
+localparam int TRIG_TABLE_ENTRIES = 6;
+
+task automatic trig_walk_segment(int frame_length, int position, int spacing, int variant);
   tx_desc_t    descs[$];
   longint      last;
-  int          positions[$];
   logic [31:0] value;
+  write_reg(REG_FRAME_LENGTH, frame_length);
+  write_reg(REG_WALK_POS, (position + 1) % TRIG_TABLE_ENTRIES);
+  write_reg(REG_WALK_POS, position);
+  read_reg(REG_WALK_POS, value);
+  if (value != position) test_fail($sformatf("WALK_POS reads %0d, written %0d", value, position));
+  trig_clear_counts();
+  walk.frame_length = frame_length;
+  walk.position = position;
+
+  // In step from the written position, or entry 0's descriptor first
+  if (variant == 1) descs.push_back(trig_desc_at(0));
+  for (int k = 0; k < 4; k++) begin
+    int at = (variant == 1) ? trig_next(0, k + 1) : trig_next(position, k);
+    if (variant == 0 && k == 0) at = position;
+    descs.push_back(trig_desc_at(at));
+  end
+  trig_enable_and_fire(spacing, descs, last);
+  u_apb.apb_write(REG_WALK_POS, 32'((position + 2) % TRIG_TABLE_ENTRIES), 1'b1);
+  u_apb.apb_write(REG_FRAME_LENGTH, 32'(frame_length % 4 + 1), 1'b1);
+
+  trig_settle(last);
+  trig_check_walk_pos();
+  read_reg(REG_FRAME_LENGTH, value);
+  if (value != frame_length) test_fail($sformatf("FRAME_LEN reads %0d, written %0d", value,
+                                                 frame_length));
+  u_scoreboard.replay(log_start);
+  check_trigger_record($sformatf("%s frame %0d position %0d spacing %0d variant %0d", test_name,
+                                 frame_length, position, spacing, variant));
+  set_enable(1'b0);
+endtask
+
+task automatic test_trig_walk_pos();
+  line_entry_t lines[$];
   void'($value$plusargs("FRAME=%d", trig_frame));
-  for (int i = 0; i <= trig_frame; i++) positions.push_back(i);
-  positions.push_back(TABLE_ENTRIES - 1);
-  for (int i = 0; i < TABLE_ENTRIES; i++) lines.push_back(trig_entry(tx_desc_t'(70 + i), 1 + i % 2, 16 + 4 * i));
+  for (int i = 0; i < TRIG_TABLE_ENTRIES; i++) lines.push_back(trig_entry(tx_desc_t'(70 + i), 1 + i % 2, 16 + 4 * i));
   apply_reset();
   restart_log();
   program_static();
   program_tables(lines, trig_frame);
 
-  foreach (positions[n]) begin
+  // Every position of the frame, the one after it and the last entry
+  for (int position = 0; position <= trig_frame + 1; position++) begin
     for (int spacing = 1; spacing <= 3; spacing++) begin
       for (int variant = 0; variant < 2; variant++) begin
-        int position = positions[n];
-        write_reg(REG_WALK_POS, (position + 1) % TABLE_ENTRIES);
-        write_reg(REG_WALK_POS, position);
-        read_reg(REG_WALK_POS, value);
-        if (value != position) test_fail($sformatf("WALK_POS reads %0d, written %0d", value, position));
-        trig_clear_counts();
-        walk.position = position;
-
-        // In step from the written position, or entry 0's descriptor first
-        descs.delete();
-        if (variant == 1) descs.push_back(trig_desc_at(0));
-        for (int k = 0; k < 4; k++) begin
-          int at = (variant == 1) ? trig_next(0, k + 1) : ((k == 0) ? position : trig_next(position, k));
-          descs.push_back(trig_desc_at(at));
-        end
-        trig_enable_and_fire(spacing, descs, last);
-        trig_settle(last);
-        trig_check_walk_pos();
-        u_scoreboard.replay(log_start);
-        check_trigger_record($sformatf("%s position %0d spacing %0d variant %0d", test_name,
-                                       position, spacing, variant));
-        set_enable(1'b0);
+        trig_walk_segment(trig_frame, (position > trig_frame) ? TRIG_TABLE_ENTRIES - 1 : position,
+                          spacing, variant);
       end
     end
+  end
+
+  // A new frame length with the walk at its last entry, so the entries read
+  // ahead of the walk change with it
+  for (int frame_length = 1; frame_length <= 4; frame_length++) begin
+    trig_walk_segment(frame_length, frame_length - 1, 1, 0);
+    trig_walk_segment(frame_length, frame_length - 1, 1, 1);
   end
 endtask
 
