@@ -93,9 +93,9 @@ endtask
 // that ends C + 2. A trigger in the setup cycle is ignored and not recorded.
 // None is sent in the PREADY cycle itself.
 task automatic trig_enable_and_fire(int spacing, tx_desc_t descs[$], output longint last);
-  logic [31:0] data;
-  bit          error;
-  longint      first;
+  logic   [31:0] data;
+  bit            error;
+  longint        first;
   while (!u_apb.idle()) @(posedge clk);
   @(negedge clk);
   first = adc_index + 3;
@@ -114,12 +114,13 @@ endtask
 // trigger, repeat one or carry a foreign descriptor, and start at whatever
 // position the burst before left.
 task automatic test_trig_short_frames();
-  line_entry_t lines[$];
-  tx_desc_t    descs[$];
+  line_entry_t lines  [$];
+  tx_desc_t    descs  [$];
   longint      sample;
   longint      last;
   void'($value$plusargs("FRAME=%d", trig_frame));
-  for (int i = 0; i < trig_frame; i++) lines.push_back(trig_entry(tx_desc_t'(40 + i), 1 + i % 2, 16 + 8 * i));
+  for (int i = 0; i < trig_frame; i++)
+    lines.push_back(trig_entry(tx_desc_t'(40 + i), 1 + i % 2, 16 + 8 * i));
   bring_up(lines, trig_frame);
 
   sample = next_firing_sample();
@@ -151,13 +152,14 @@ endtask
 // step, with one repeated, with one missing, and with entry 0's descriptor
 // twice in a row.
 task automatic test_trig_restart();
-  line_entry_t lines[$];
-  tx_desc_t    descs[$];
+  line_entry_t lines  [$];
+  tx_desc_t    descs  [$];
   longint      sample;
   longint      last;
   int          after;
   void'($value$plusargs("FRAME=%d", trig_frame));
-  for (int i = 0; i < trig_frame; i++) lines.push_back(trig_entry(tx_desc_t'(60 + i), 1 + i % 2, 16 + 4 * i));
+  for (int i = 0; i < trig_frame; i++)
+    lines.push_back(trig_entry(tx_desc_t'(60 + i), 1 + i % 2, 16 + 4 * i));
   bring_up(lines, trig_frame);
 
   sample = next_firing_sample();
@@ -205,9 +207,9 @@ endtask
 localparam int TRIG_TABLE_ENTRIES = 6;
 
 task automatic trig_walk_segment(int frame_length, int position, int spacing, int variant);
-  tx_desc_t    descs[$];
-  longint      last;
-  logic [31:0] value;
+  tx_desc_t        descs [$];
+  longint          last;
+  logic     [31:0] value;
   write_reg(REG_FRAME_LENGTH, frame_length);
   write_reg(REG_WALK_POS, (position + 1) % TRIG_TABLE_ENTRIES);
   write_reg(REG_WALK_POS, position);
@@ -231,18 +233,25 @@ task automatic trig_walk_segment(int frame_length, int position, int spacing, in
   trig_settle(last);
   trig_check_walk_pos();
   read_reg(REG_FRAME_LENGTH, value);
-  if (value != frame_length) test_fail($sformatf("FRAME_LEN reads %0d, written %0d", value,
-                                                 frame_length));
+  if (value != frame_length)
+    test_fail($sformatf("FRAME_LEN reads %0d, written %0d", value, frame_length));
   u_scoreboard.replay(log_start);
-  check_trigger_record($sformatf("%s frame %0d position %0d spacing %0d variant %0d", test_name,
-                                 frame_length, position, spacing, variant));
+  check_trigger_record($sformatf(
+                       "%s frame %0d position %0d spacing %0d variant %0d",
+                       test_name,
+                       frame_length,
+                       position,
+                       spacing,
+                       variant
+                       ));
   set_enable(1'b0);
 endtask
 
 task automatic test_trig_walk_pos();
   line_entry_t lines[$];
   void'($value$plusargs("FRAME=%d", trig_frame));
-  for (int i = 0; i < TRIG_TABLE_ENTRIES; i++) lines.push_back(trig_entry(tx_desc_t'(70 + i), 1 + i % 2, 16 + 4 * i));
+  for (int i = 0; i < TRIG_TABLE_ENTRIES; i++)
+    lines.push_back(trig_entry(tx_desc_t'(70 + i), 1 + i % 2, 16 + 4 * i));
   apply_reset();
   restart_log();
   program_static();
@@ -277,19 +286,19 @@ task automatic test_trig_table_reads();
   localparam int ROUNDS = 4;
   localparam int BURSTS = 12;
   localparam int BURST_SPACING = 420;
-  line_entry_t bank_lines[2][$];
-  line_words_t words[2][3];
-  tx_desc_t    descs[$];
-  longint      sample;
-  longint      last;
-  int          active;
-  int          shadow;
-  int          reads = 0;
-  int          writes = 0;
-  int          read_max = 0;
-  int          write_max = 0;
-  int          round = 0;
-  logic [31:0] value;
+  line_entry_t        bank_lines    [2] [$];
+  line_words_t        words         [2] [3];
+  tx_desc_t           descs         [$];
+  longint             sample;
+  longint             last;
+  int                 active;
+  int                 shadow;
+  int                 reads = 0;
+  int                 writes = 0;
+  int                 read_max = 0;
+  int                 write_max = 0;
+  int                 round = 0;
+  logic        [31:0] value;
   for (int i = 0; i < 3; i++) begin
     bank_lines[0].push_back(trig_entry(tx_desc_t'(80 + i), 1, 16 + 8 * i));
     bank_lines[1].push_back(trig_entry(tx_desc_t'(80 + i), 2, 24 + 8 * i));
@@ -318,12 +327,23 @@ task automatic test_trig_table_reads();
           reads++;
           if (u_apb.last_wait_states > read_max) read_max = u_apb.last_wait_states;
           if (u_apb.last_wait_states > TRIG_LINE_READ_WAITS) begin
-            tb_error($sformatf("line-table read bank %0d entry %0d word %0d waited %0d cycles",
-                               bank, index, word32, u_apb.last_wait_states));
+            tb_error($sformatf(
+                     "line-table read bank %0d entry %0d word %0d waited %0d cycles",
+                     bank,
+                     index,
+                     word32,
+                     u_apb.last_wait_states
+                     ));
           end
           if (value !== want) begin
-            tb_error($sformatf("line-table read bank %0d entry %0d word %0d: 0x%08h, expected 0x%08h",
-                               bank, index, word32, value, want));
+            tb_error($sformatf(
+                     "line-table read bank %0d entry %0d word %0d: 0x%08h, expected 0x%08h",
+                     bank,
+                     index,
+                     word32,
+                     value,
+                     want
+                     ));
           end
         end
       end
@@ -341,16 +361,21 @@ task automatic test_trig_table_reads();
         words[shadow][index][word32/2][32*(word32%2)+:32] = data;
         if (u_apb.last_wait_states > write_max) write_max = u_apb.last_wait_states;
         if (u_apb.last_wait_states > TRIG_LINE_WRITE_WAITS) begin
-          tb_error($sformatf("line-table write entry %0d word %0d waited %0d cycles", index,
-                             word32, u_apb.last_wait_states));
+          tb_error($sformatf(
+                   "line-table write entry %0d word %0d waited %0d cycles",
+                   index,
+                   word32,
+                   u_apb.last_wait_states
+                   ));
         end
       end
       u_apb.apb_write(line_word_addr(active, index, 0), 32'hFFFF_FFFF, 1'b1);
     end
     round++;
   end
-  $display("TRIG: %0d line-table reads (longest wait %0d), %0d writes (longest wait %0d), %0d rounds",
-           reads, read_max, writes, write_max, round);
+  $display(
+      "TRIG: %0d line-table reads (longest wait %0d), %0d writes (longest wait %0d), %0d rounds",
+      reads, read_max, writes, write_max, round);
   if (round < 2) test_fail("the reads did not span the bursts");
 
   trig_settle(last);
@@ -381,15 +406,15 @@ typedef struct {
   line_entry_t table_after[$];
 } trig_swap_t;
 
-line_entry_t trig_initial[$];
+line_entry_t trig_initial              [$];
 int          trig_initial_position = 0;
-trig_swap_t  trig_swaps[$];
-tx_desc_t    trig_sent[$];
+trig_swap_t  trig_swaps                [$];
+tx_desc_t    trig_sent                 [$];
 
 // Decisions of every trigger sent under the swaps found so far
 function automatic bit trig_decide_all(int swap_count);
   walk_model_c model = new();
-  line_entry_t current[$] = trig_initial;
+  line_entry_t current       [$] = trig_initial;
   int          next_swap = 0;
   model.frame_length = walk.frame_length;
   model.position = trig_initial_position;
@@ -407,7 +432,7 @@ function automatic bit trig_decide_all(int swap_count);
       next_swap++;
     end
     record.result = model.trigger(trig_sent[t]);
-    record.entry  = current[record.result.index];
+    record.entry = current[record.result.index];
     u_scoreboard.triggers[t] = record;
   end
   walk.position = model.position;
@@ -427,9 +452,9 @@ endfunction
 
 // Finds the trigger that took the newest swap
 task automatic trig_find_swap();
-  int      newest = trig_swaps.size() - 1;
-  int      found[$];
-  string   text = "";
+  int    newest = trig_swaps.size() - 1;
+  int    found                          [$];
+  string text = "";
   u_scoreboard.replay(log_start);
   for (int t = trig_swaps[newest].first; t <= trig_swaps[newest].last; t++) begin
     trig_swaps[newest].taken = t;
@@ -443,9 +468,14 @@ task automatic trig_find_swap();
     trig_swaps[newest].taken = trig_swaps[newest].first;
     void'(trig_decide_all(trig_swaps.size()));
     void'(trig_quiet_check());
-    test_fail($sformatf("swap %0d: no trigger of %0d to %0d explains the descriptors, first at %0d: %s",
-                        newest, trig_swaps[newest].first, trig_swaps[newest].last,
-                        trig_swaps[newest].first, u_scoreboard.first_failure));
+    test_fail($sformatf(
+              "swap %0d: no trigger of %0d to %0d explains the descriptors, first at %0d: %s",
+              newest,
+              trig_swaps[newest].first,
+              trig_swaps[newest].last,
+              trig_swaps[newest].first,
+              u_scoreboard.first_failure
+              ));
   end
   trig_swaps[newest].taken = found[0];
   void'(trig_decide_all(trig_swaps.size()));
@@ -459,8 +489,11 @@ task automatic trig_find_swap();
       return;
     end
   end
-  test_fail($sformatf("swap %0d: no queued trigger was decided on the written entry %0d", newest,
-                      trig_swaps[newest].target));
+  test_fail($sformatf(
+            "swap %0d: no queued trigger was decided on the written entry %0d",
+            newest,
+            trig_swaps[newest].target
+            ));
 endtask
 
 // Cycle in which a line-table write of word 0 completes, as its ADC sample
@@ -468,25 +501,26 @@ longint trig_landed = -1;
 logic [APB_ADDR_W-1:0] trig_watch = '1;
 
 always @(posedge clk) begin
-  if (psel && penable && pready && pwrite && !pslverr && paddr == trig_watch) trig_landed = adc_index;
+  if (psel && penable && pready && pwrite && !pslverr && paddr == trig_watch)
+    trig_landed = adc_index;
 end
 
 task automatic test_trig_word0_swap();
   localparam int TRAIN = 4;
   localparam int LEAD = 30;
   localparam int EARLIEST = -8;
-  int          spacing = 1;
-  int          frame = 3;
-  line_entry_t bank_lines[2][$];
-  longint      sample;
-  longint      last;
-  longint      request;
-  int          active;
-  int          shadow;
-  int          iteration = 0;
-  int          waits_max = 0;
-  int          landings[int];
-  logic [31:0] value;
+  int                 spacing = 1;
+  int                 frame = 3;
+  line_entry_t        bank_lines    [2]   [$];
+  longint             sample;
+  longint             last;
+  longint             request;
+  int                 active;
+  int                 shadow;
+  int                 iteration = 0;
+  int                 waits_max = 0;
+  int                 landings      [int];
+  logic        [31:0] value;
   void'($value$plusargs("SPACING=%d", spacing));
   void'($value$plusargs("FRAME=%d", frame));
   for (int i = 0; i < frame; i++) begin
@@ -504,17 +538,17 @@ task automatic test_trig_word0_swap();
   for (int ahead = 0; ahead < frame; ahead++) begin
     for (int at_frame = 0; at_frame < 2; at_frame++) begin
       for (int offset = EARLIEST; offset <= TRAIN * spacing + 2; offset++) begin
-        trig_swap_t  swap;
-        line_entry_t changed;
-        line_words_t encoded;
-        int          target;
-        int          cursor;
-        int          shadow_index = (shadow == shadow_bank) ? 0 : 1;
-        int          previous = (trig_swaps.size() > 0) ? trig_swaps[$].taken : -1;
-        int          after = -1;
-        longint      lead;
-        longint      first;
-        logic [31:0] in_use;
+        trig_swap_t         swap;
+        line_entry_t        changed;
+        line_words_t        encoded;
+        int                 target;
+        int                 cursor;
+        int                 shadow_index = (shadow == shadow_bank) ? 0 : 1;
+        int                 previous = (trig_swaps.size() > 0) ? trig_swaps[$].taken : -1;
+        int                 after = -1;
+        longint             lead;
+        longint             first;
+        logic        [31:0] in_use;
 
         // The shadow bank is free once the last line that used it is gone
         do begin
@@ -524,10 +558,10 @@ task automatic test_trig_word0_swap();
         // A lead line takes the front, so that no setup reads the table while
         // the train waits in the firing queue. The transmitter keeps its own
         // frame, so a written entry gives a token.
-        lead = next_firing_sample(40);
+        lead   = next_firing_sample(40);
         cursor = walk.position;
         target = trig_next(walk.position, 1 + ahead);
-        first = lead + LEAD;
+        first  = lead + LEAD;
         for (int k = 0; k <= TRAIN; k++) begin
           longint at = (k == 0) ? lead : first + longint'(k - 1) * spacing;
           fire(at, tx_desc_t'(50 + cursor));
@@ -539,11 +573,12 @@ task automatic test_trig_word0_swap();
         // Refused write of the active bank, the shadow write, then the swap
         changed = bank_lines[shadow_index][target];
         if (iteration % 2 == 0) changed.valid = !changed.valid;
-        else changed.tx_desc = (changed.tx_desc >= 90) ? changed.tx_desc - 40 : changed.tx_desc + 40;
+        else
+          changed.tx_desc = (changed.tx_desc >= 90) ? changed.tx_desc - 40 : changed.tx_desc + 40;
         encoded = encode_line_entry(changed);
         wait_sample(first + longint'(offset) - 2);
         u_apb.apb_write(line_word_addr(active, target, 0), encoded[0][31:0], 1'b1);
-        trig_watch = line_word_addr(shadow, target, 0);
+        trig_watch  = line_word_addr(shadow, target, 0);
         trig_landed = -1;
         write_reg(line_word_addr(shadow, target, 0), encoded[0][31:0]);
         if (u_apb.last_wait_states > waits_max) waits_max = u_apb.last_wait_states;
@@ -551,12 +586,12 @@ task automatic test_trig_word0_swap();
           tb_error($sformatf("word 0 write waited %0d cycles", u_apb.last_wait_states));
         end
         bank_lines[shadow_index][target] = changed;
-        write_reg(REG_SWAP, 32'(1) << ((at_frame ? SWAP_AT_FRAME_LSB : SWAP_AT_LINE_LSB) +
-                                       TABLE_LINE));
+        write_reg(REG_SWAP,
+                  32'(1) << ((at_frame ? SWAP_AT_FRAME_LSB : SWAP_AT_LINE_LSB) + TABLE_LINE));
         request = adc_index;
         if (trig_landed < 0) test_fail("the shadow write was not seen on the bus");
-        if (landings.exists(int'(trig_landed - first))) landings[int'(trig_landed - first)]++;
-        else landings[int'(trig_landed - first)] = 1;
+        if (landings.exists(int'(trig_landed - first))) landings[int'(trig_landed-first)]++;
+        else landings[int'(trig_landed-first)] = 1;
 
         // Relaxed triggers until the swap has applied, then a frame more,
         // so that a queued trigger is decided on the written entry
@@ -568,7 +603,7 @@ task automatic test_trig_word0_swap();
           fire(sample, tx_desc_t'(50 + cursor));
           trig_sent.push_back(tx_desc_t'(50 + cursor));
           cursor = (cursor + 1) % frame;
-          last = sample;
+          last   = sample;
           sample += TRIG_STEP;
           wait_sample(last + 8);
         end
@@ -576,7 +611,7 @@ task automatic test_trig_word0_swap();
           fire(sample, tx_desc_t'(50 + cursor));
           trig_sent.push_back(tx_desc_t'(50 + cursor));
           cursor = (cursor + 1) % frame;
-          last = sample;
+          last   = sample;
           sample += TRIG_STEP;
         end
         trig_settle(last);
@@ -590,7 +625,8 @@ task automatic test_trig_word0_swap();
           if (swap.first < 0 && arrived >= request - TRIG_DECISION_LAG) swap.first = t;
           if (after < 0 && arrived > request) after = t;
         end
-        if (swap.first < 0) test_fail($sformatf("swap %0d: no trigger after the request", iteration));
+        if (swap.first < 0)
+          test_fail($sformatf("swap %0d: no trigger after the request", iteration));
         swap.last = (after < 0) ? trig_sent.size() - 1 : after + (at_frame ? frame - 1 : 0);
         if (swap.last > trig_sent.size() - 1) swap.last = trig_sent.size() - 1;
         swap.at_frame = at_frame;
@@ -600,8 +636,9 @@ task automatic test_trig_word0_swap();
         trig_swaps.push_back(swap);
         trig_find_swap();
         use_entries(bank_lines[shadow_index]);
-        $display("TRIG: swap %0d entry %0d, write landed %0d cycles after the first queued trigger, swap requested at %0d, taken by trigger %0d",
-                 iteration, target, trig_landed - first, request - first, trig_swaps[$].taken);
+        $display(
+            "TRIG: swap %0d entry %0d, write at %0d, request at %0d, taken by trigger %0d",
+            iteration, target, trig_landed - first, request - first, trig_swaps[$].taken);
 
         read_reg(REG_BANKS, value);
         if (value[TABLE_LINE] != shadow[0]) begin
@@ -624,8 +661,10 @@ task automatic test_trig_word0_swap();
       line_words_t want = encode_line_entry(bank_lines[bank_index][i]);
       read_reg(line_word_addr(bank, i, 0), value);
       if (value != want[0][31:0]) begin
-        test_fail($sformatf("bank %0d entry %0d word 0 reads 0x%08h, expected 0x%08h", bank, i,
-                            value, want[0][31:0]));
+        test_fail(
+            $sformatf(
+            "bank %0d entry %0d word 0 reads 0x%08h, expected 0x%08h", bank, i, value, want[0][31:0]
+            ));
       end
     end
   end
@@ -644,11 +683,12 @@ task automatic test_trig_word0_swap();
       else if (offset <= (TRAIN - 1) * spacing + 1) among++;
       else later++;
     end
-    $display("TRIG: landing offsets before %0d, among %0d, after %0d the decisions", ahead_of, among,
-             later);
+    $display("TRIG: landing offsets before %0d, among %0d, after %0d the decisions", ahead_of,
+             among, later);
     if (ahead_of == 0 || among == 0 || later == 0) test_fail("no write landed among the decisions");
   end
-  $display("TRIG: %0d swaps at spacing %0d, longest word 0 write wait %0d cycles", iteration, spacing, waits_max);
+  $display("TRIG: %0d swaps at spacing %0d, longest word 0 write wait %0d cycles", iteration,
+           spacing, waits_max);
   trig_check_walk_pos();
   check_trigger_record(test_name);
 endtask
