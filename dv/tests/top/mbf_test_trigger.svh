@@ -410,12 +410,14 @@ line_entry_t trig_initial              [$];
 int          trig_initial_position = 0;
 trig_swap_t  trig_swaps                [$];
 tx_desc_t    trig_sent                 [$];
+int          trig_restarts = 0;
 
 // Decisions of every trigger sent under the swaps found so far
 function automatic bit trig_decide_all(int swap_count);
   walk_model_c model = new();
   line_entry_t current       [$] = trig_initial;
   int          next_swap = 0;
+  trig_restarts = 0;
   model.frame_length = walk.frame_length;
   model.position = trig_initial_position;
   foreach (current[i]) begin
@@ -430,6 +432,10 @@ function automatic bit trig_decide_all(int swap_count);
         model.set_entry(i, current[i].valid, current[i].tx_desc, config_error(current[i]));
       end
       next_swap++;
+    end
+    if (model.position != 0 && trig_sent[t] == model.entry_desc[0] &&
+        model.entry_desc[model.position] != model.entry_desc[0]) begin
+      trig_restarts++;
     end
     record.result = model.trigger(trig_sent[t]);
     record.entry = current[record.result.index];
@@ -593,8 +599,8 @@ task automatic test_trig_word0_swap();
         if (landings.exists(int'(trig_landed - first))) landings[int'(trig_landed-first)]++;
         else landings[int'(trig_landed-first)] = 1;
 
-        // Relaxed triggers until the swap has applied, then a frame more,
-        // so that a queued trigger is decided on the written entry
+        // Relaxed triggers until the swap has applied, a restart, then a
+        // frame more, so that a queued trigger is decided on the written entry
         wait_sample(last + 1);
         sample = last + TRIG_STEP;
         forever begin
@@ -607,6 +613,22 @@ task automatic test_trig_word0_swap();
           sample += TRIG_STEP;
           wait_sample(last + 8);
         end
+
+        // The transmitter restarts its frame away from entry 0, so the
+        // restart targets come from the new bank
+        do begin
+          fire(sample, tx_desc_t'(50 + cursor));
+          trig_sent.push_back(tx_desc_t'(50 + cursor));
+          cursor = (cursor + 1) % frame;
+          sample += TRIG_STEP;
+        end while (walk.position == 0 && frame > 1);
+        for (int k = 0; k <= frame; k++) begin
+          fire(sample + k, tx_desc_t'(50 + k % frame));
+          trig_sent.push_back(tx_desc_t'(50 + k % frame));
+        end
+        cursor = 1 % frame;
+        sample += frame + TRIG_STEP;
+
         for (int k = 0; k < frame; k++) begin
           fire(sample, tx_desc_t'(50 + cursor));
           trig_sent.push_back(tx_desc_t'(50 + cursor));
@@ -689,6 +711,7 @@ task automatic test_trig_word0_swap();
   end
   $display("TRIG: %0d swaps at spacing %0d, longest word 0 write wait %0d cycles", iteration,
            spacing, waits_max);
+  $display("TRIG: %0d triggers restarted the walk", trig_restarts);
   trig_check_walk_pos();
   check_trigger_record(test_name);
 endtask
