@@ -89,9 +89,9 @@ endtask
 
 // Sets ENABLE and fires the first trigger in the first enabled cycle. A
 // register write has no wait state, so an access posted in cycle C has its
-// setup phase in C + 1 and PREADY in C + 2, and ENABLE is 1 from the edge
-// that ends C + 2. A trigger in the setup cycle is ignored and not recorded.
-// None is sent in the PREADY cycle itself.
+// setup phase in C + 1 and PREADY in C + 2, and a write of ENABLE applies to
+// triggers from C + 3 on. Triggers in C + 1 and C + 2 are ignored and not
+// recorded.
 task automatic trig_enable_and_fire(int spacing, tx_desc_t descs[$], output longint last);
   logic   [31:0] data;
   bit            error;
@@ -100,8 +100,24 @@ task automatic trig_enable_and_fire(int spacing, tx_desc_t descs[$], output long
   @(negedge clk);
   first = adc_index + 3;
   u_tx.fire_at(first - 2, trig_desc_at(0));
+  u_tx.fire_at(first - 1, trig_desc_at(0));
   trig_burst(first, spacing, descs, last);
   u_apb.apb_post(1'b1, REG_CTRL, 32'(1) << CTRL_ENABLE_BIT);
+  u_apb.apb_collect(data, error);
+  if (error) test_fail("CTRL write refused");
+endtask
+
+// Clears ENABLE with a trigger in the PREADY cycle of the write, which is
+// still taken, and one in the cycle after it, which is ignored
+task automatic trig_disable_and_fire(output longint last);
+  logic [31:0] data;
+  bit          error;
+  while (!u_apb.idle()) @(posedge clk);
+  @(negedge clk);
+  last = adc_index + 2;
+  fire(last, trig_desc_at(walk.position));
+  u_tx.fire_at(last + 1, trig_desc_at(walk.position));
+  u_apb.apb_post(1'b1, REG_CTRL, '0);
   u_apb.apb_collect(data, error);
   if (error) test_fail("CTRL write refused");
 endtask
@@ -229,6 +245,8 @@ task automatic trig_walk_segment(int frame_length, int position, int spacing, in
   trig_enable_and_fire(spacing, descs, last);
   u_apb.apb_write(REG_WALK_POS, 32'((position + 2) % TRIG_TABLE_ENTRIES), 1'b1);
   u_apb.apb_write(REG_FRAME_LENGTH, 32'(frame_length % 4 + 1), 1'b1);
+  wait_sample(last + 4);
+  trig_disable_and_fire(last);
 
   trig_settle(last);
   trig_check_walk_pos();
@@ -244,7 +262,6 @@ task automatic trig_walk_segment(int frame_length, int position, int spacing, in
                        spacing,
                        variant
                        ));
-  set_enable(1'b0);
 endtask
 
 task automatic test_trig_walk_pos();
