@@ -296,7 +296,8 @@ endtask
 // Line-table reads and writes during bursts and line setup
 // ----------------------------------------------------------------------------
 // Reads of both banks and writes of the shadow bank run back to back while
-// bursts of one trigger per cycle keep the sequencer and line setup busy.
+// bursts of one trigger per cycle, with restarts, keep the sequencer and
+// line setup busy.
 // Every read returns the word last written, and no access waits longer than
 // the bound of the register interface.
 task automatic test_trig_table_reads();
@@ -329,8 +330,16 @@ task automatic test_trig_table_reads();
   end
 
   sample = next_firing_sample();
+  // In step, with entry 0's descriptor twice in each burst, so the walk
+  // restarts while shadow word 0 of the restart targets is written
   for (int b = 0; b < BURSTS; b++) begin
-    trig_in_step(descs, TRIG_BURST_MAX);
+    int position = walk.position;
+    descs.delete();
+    for (int k = 0; k < TRIG_BURST_MAX; k++) begin
+      if (k == 5 + b % 3 || k == 13) position = 0;
+      descs.push_back(trig_desc_at(position));
+      position = walk.next_position(position);
+    end
     trig_burst(sample, 1, descs, last);
     sample += BURST_SPACING;
   end
