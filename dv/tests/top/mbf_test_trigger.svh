@@ -90,19 +90,27 @@ endtask
 // Sets ENABLE and fires the first trigger in the first enabled cycle. A
 // register write has no wait state, so an access posted in cycle C has its
 // setup phase in C + 1 and PREADY in C + 2, and a write of ENABLE applies to
-// triggers from C + 3 on. Triggers in C + 1 and C + 2 are ignored and not
-// recorded.
-task automatic trig_enable_and_fire(int spacing, tx_desc_t descs[$], output longint last);
+// triggers from C + 3 on. Triggers in the setup and PREADY cycles are ignored
+// and not recorded. With a position given, WALK_POS is written right before,
+// in the two cycles ahead of the ENABLE write.
+task automatic trig_enable_and_fire(int spacing, tx_desc_t descs[$], output longint last,
+                                    input int position = -1);
   logic   [31:0] data;
   bit            error;
   longint        first;
+  int            lead = (position >= 0) ? 2 : 0;
   while (!u_apb.idle()) @(posedge clk);
   @(negedge clk);
-  first = adc_index + 3;
+  first = adc_index + 3 + lead;
   u_tx.fire_at(first - 2, trig_desc_at(0));
   u_tx.fire_at(first - 1, trig_desc_at(0));
   trig_burst(first, spacing, descs, last);
+  if (position >= 0) u_apb.apb_post(1'b1, REG_WALK_POS, 32'(position));
   u_apb.apb_post(1'b1, REG_CTRL, 32'(1) << CTRL_ENABLE_BIT);
+  if (position >= 0) begin
+    u_apb.apb_collect(data, error);
+    if (error) test_fail("WALK_POS write refused");
+  end
   u_apb.apb_collect(data, error);
   if (error) test_fail("CTRL write refused");
 endtask
@@ -231,6 +239,7 @@ task automatic trig_walk_segment(int frame_length, int position, int spacing, in
   write_reg(REG_WALK_POS, position);
   read_reg(REG_WALK_POS, value);
   if (value != position) test_fail($sformatf("WALK_POS reads %0d, written %0d", value, position));
+  if (variant == 0) write_reg(REG_WALK_POS, (position + 1) % TRIG_TABLE_ENTRIES);
   trig_clear_counts();
   walk.frame_length = frame_length;
   walk.position = position;
@@ -242,7 +251,8 @@ task automatic trig_walk_segment(int frame_length, int position, int spacing, in
     if (variant == 0 && k == 0) at = position;
     descs.push_back(trig_desc_at(at));
   end
-  trig_enable_and_fire(spacing, descs, last);
+  if (variant == 0) trig_enable_and_fire(spacing, descs, last, position);
+  else trig_enable_and_fire(spacing, descs, last);
   u_apb.apb_write(REG_WALK_POS, 32'((position + 2) % TRIG_TABLE_ENTRIES), 1'b1);
   u_apb.apb_write(REG_FRAME_LENGTH, 32'(frame_length % 4 + 1), 1'b1);
   wait_sample(last + 4);
