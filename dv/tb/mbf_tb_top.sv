@@ -604,12 +604,12 @@ module mbf_tb_top
   `include "mbf_test_reset.svh"
   `include "mbf_test_scene.svh"
   `include "mbf_test_review.svh"
+  `include "mbf_test_trigger.svh"
   `include "mbf_test_perf.svh"
   `include "mbf_test_interval.svh"
   `include "mbf_test_release.svh"
   `include "mbf_test_random.svh"
   `include "mbf_test_storm.svh"
-  `include "mbf_test_trigger.svh"
 
   initial begin
     longint unsigned limit;
@@ -651,11 +651,15 @@ module mbf_tb_top
       "storm_tags_drain":  test_storm_tags_drain();
       "storm_sustained":   test_storm_sustained();
       "storm_walk_write":  test_storm_walk_write();
+      "trig_short_frames": test_trig_short_frames();
+      "trig_restart":      test_trig_restart();
+      "trig_walk_pos":     test_trig_walk_pos();
+      "trig_table_reads":  test_trig_table_reads();
+      "trig_word0_swap":   test_trig_word0_swap();
       default: begin
         bit found;
         run_perf_test(test_name, found);
         if (!found) run_interval_test(test_name, found);
-        if (!found) run_trigger_test(test_name, found);
         if (!found) test_fail("unknown test");
       end
     endcase

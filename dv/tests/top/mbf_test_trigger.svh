@@ -751,18 +751,3 @@ task automatic test_trig_word0_swap();
   trig_check_walk_pos();
   check_trigger_record(test_name);
 endtask
-
-// ----------------------------------------------------------------------------
-// Dispatch
-// ----------------------------------------------------------------------------
-task automatic run_trigger_test(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "trig_short_frames": test_trig_short_frames();
-    "trig_restart":      test_trig_restart();
-    "trig_walk_pos":     test_trig_walk_pos();
-    "trig_table_reads":  test_trig_table_reads();
-    "trig_word0_swap":   test_trig_word0_swap();
-    default:             found = 1'b0;
-  endcase
-endtask
