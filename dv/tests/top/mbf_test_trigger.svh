@@ -91,8 +91,8 @@ endtask
 // register write has no wait state, so an access posted in cycle C has its
 // setup phase in C + 1 and PREADY in C + 2, and a write of ENABLE applies to
 // triggers from C + 3 on. Triggers in the setup and PREADY cycles are ignored
-// and not recorded. With a position given, WALK_POS is written right before,
-// in the two cycles ahead of the ENABLE write.
+// and not recorded. With a position given, WALK_POS is written in the
+// transfer right before, which moves the burst two cycles later.
 task automatic trig_enable_and_fire(int spacing, tx_desc_t descs[$], output longint last,
                                     input int position = -1);
   logic   [31:0] data;
