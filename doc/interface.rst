@@ -1202,7 +1202,8 @@ Output                   Meaning
 
 Every error has one defined outcome. A dropped line still yields its
 descriptor in firing order, with the drop flag and the cause code of the
-table below. A line keeps the first cause that is reported for it.
+table below. When a line meets more than one cause, its descriptor carries
+the one that section 8.1 gives.
 
 .. list-table::
    :header-rows: 1
@@ -1267,3 +1268,39 @@ and section 6.5 the outcome of triggers that meet a full firing queue.
 
 A pair with zero weight in both the current and the next aperture zone never
 raises OVERRUN, WINDOW or DELAY. Its index is clamped.
+
+8.1 Order of drop causes
+------------------------
+
+A line keeps the first cause that reaches its status in the line context
+store (section 6.9), and its descriptor carries that cause. Each unit reports
+a cause at a fixed point of the line, as the following table shows.
+
+.. table:: Points at which a cause is reported
+
+   ======================  =================  ==============================================
+   Cause                   Reported by        Reported
+   ======================  =================  ==============================================
+   DELAY                   Delay engine       One cycle after the first sample with a delay
+                                              error is taken at the front
+   OVERRUN, WINDOW, ADC    Delay buffer       Four cycles after the line's last beat is
+                                              taken at the front
+   OVERFLOW, AXI           DMA                When the DMA drops the line (section 7.5)
+   ======================  =================  ==============================================
+
+The order that follows from these points is listed below.
+
+#. DELAY wins over OVERRUN, WINDOW and ADC in the same line, whatever the
+   order in time of the samples or the ADC gap that raise them, because the
+   delay buffer reports only after the line's last beat.
+#. Among the delay buffer's causes, the cause of the first beat that raises
+   one wins. On one beat OVERRUN wins over WINDOW. ADC is raised at the last
+   beat only, so it stands only when no beat raised OVERRUN or WINDOW.
+#. A cause reported upstream wins over the DMA's OVERFLOW or AXI unless the
+   DMA drops the line first. A word leaves the DMA's packer 49 cycles after
+   the front takes the last sample it depends on (45 in a build without
+   HAS_COMPOUND) at the soonest, so the DMA can drop the line first only on a
+   word whose samples the front took that long before the upstream report.
+#. The descriptor of a line or token that holds a compounding group place
+   carries COMPOUND for any cause, the slot end included (sections 6.6 and
+   7.5).
