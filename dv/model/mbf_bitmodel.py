@@ -21,6 +21,7 @@ ZONE           = 16
 ZONE_NEVER     = 8191
 G_NEVER        = (1 << 26) - 1
 OVERRANGE_MAX  = 65535
+WORD_BYTES     = 16
 NCO_SEGMENTS   = 8
 FIR_TAPS       = 32
 GAIN_ENTRIES   = 64
@@ -449,6 +450,7 @@ class LineResult:
     frac: np.ndarray
     weight: np.ndarray
     tap: np.ndarray = None           # (length, 4) raw 16-bit tap samples
+    report: int = None               # beat after which the cause reaches the line status
 
 
 def needed_pairs(entry, tables, has_wave_tx=True, accept=False):
@@ -465,16 +467,38 @@ def needed_pairs(entry, tables, has_wave_tx=True, accept=False):
     return ptr, frac, weight, active
 
 
+def line_cause(overrun, window, delay, adc=False):
+    """Cause of a line, the beat that raises it and the beat it is reported after.
+
+    overrun, window and delay flag the beats that raise each cause, and adc
+    says that an ADC valid gap fell inside the line. The delay engine reports
+    DELAY right after its first beat and the delay buffer reports its own
+    cause after the line's last beat, so DELAY wins wherever it lies. The
+    buffer takes its first beat with a cause, OVERRUN ahead of WINDOW, and
+    raises ADC at the last beat only.
+    """
+    count = len(delay)
+    beats = np.nonzero(delay)[0]
+    if len(beats):
+        return DROP_DELAY, int(beats[0]), int(beats[0])
+    beats = np.nonzero(overrun | window)[0]
+    if len(beats):
+        beat = int(beats[0])
+        return (DROP_OVERRUN if overrun[beat] else DROP_WINDOW), beat, count - 1
+    if adc:
+        return DROP_ADC, count - 1, count - 1
+    return DROP_NONE, count, count
+
+
 def line(values, flags, line_ts, entry, tables, has_wave_tx=True, accept=False, late=None,
-         pairs=None):
+         pairs=None, adc=False):
     """Expected beam-filter output of one line from the conditioned ring data.
 
     Values and flags are (64, samples) with absolute sample index on axis 1.
     A sample outside the stream counts as lost, and so does a needed sample
     that late marks (samples, 64, 4) as overwritten before the front took it.
-    DELAY is checked after the delay buffer's own causes, because its place
-    among them is not given yet, and a fraction outside the applied range on
-    either side raises it.
+    adc says that an ADC valid gap fell inside the line. A fraction outside
+    the applied range on either side raises DELAY.
     """
     count = max(entry.length, 1)
     ptr, frac, weight, active = pairs or needed_pairs(entry, tables, has_wave_tx, accept)
@@ -495,19 +519,16 @@ def line(values, flags, line_ts, entry, tables, has_wave_tx=True, accept=False, 
     outside = (frac < FRAC_MIN) | (frac > FRAC_MAX)
     if entry.tap:
         outside = np.zeros_like(outside)
-    checks = [(DROP_OVERRUN, active & lost), (DROP_WINDOW, active & (index > WINDOW_DEPTH - 1)),
-              (DROP_DELAY, active & outside)]
-    cause, cause_sample = DROP_NONE, count
-    for name, hit in checks:
-        beats = np.nonzero(hit.any(axis=(1, 2)))[0]
-        if len(beats) and beats[0] < cause_sample:
-            cause, cause_sample = name, int(beats[0])
+    cause, cause_sample, report = line_cause((active & lost).any(axis=(1, 2)),
+                                             (active & (index > WINDOW_DEPTH - 1)).any(axis=(1, 2)),
+                                             (active & outside).any(axis=(1, 2)), adc)
     overrange_count = min(int(np.sum(active & overrange)), OVERRANGE_MAX)
 
     if entry.tap:
         tap = sample[:, list(entry.tap_channels), 0]
         raw = (tap & 0x7FFF) | (overrange[:, list(entry.tap_channels), 0].astype(np.int64) << 15)
-        return LineResult(None, cause, cause_sample, overrange_count, False, ptr, frac, weight, raw)
+        return LineResult(None, cause, cause_sample, overrange_count, False, ptr, frac, weight, raw,
+                          report)
 
     # Rotation and sum
     omega = np.empty((count, BEAMS), dtype=np.int64)
@@ -529,7 +550,8 @@ def line(values, flags, line_ts, entry, tables, has_wave_tx=True, accept=False, 
             iq[:, b, part], clip = beam_filter(beam_sum[:, b, part], entry.decimation, tables.fir,
                                                tables.gain, tables.gain_shift)
             saturated |= clip
-    return LineResult(iq, cause, cause_sample, overrange_count, saturated, ptr, frac, weight)
+    return LineResult(iq, cause, cause_sample, overrange_count, saturated, ptr, frac, weight,
+                      report=report)
 
 
 # ----------------------------------------------------------------------------
@@ -581,6 +603,36 @@ def tap_lanes(tap):
         lanes.append((int(sample[1]) << 16) | int(sample[0]))
         lanes.append((int(sample[3]) << 16) | int(sample[2]))
     return lanes
+
+
+def slot_cause(cause, report, entry, lanes, stride, grouped=False):
+    """Cause written for a line once the DMA has checked its slot end.
+
+    lanes is the number of lanes per output sample (the beam count, or 2 on
+    a tap line) and report the beat after which the line's upstream cause is
+    reported (LineResult.report). A line whose words pass the end of its
+    slot is dropped by the DMA with OVERFLOW. An upstream cause reported no
+    later than the front takes the last sample of the first word that does
+    not fit wins, since that word leaves the packer 45 cycles or more after
+    the sample. A report after that sample races the DMA's drop through the
+    front holds between them, so the model stops with Undecided. The
+    descriptor of a group place shows COMPOUND for any cause.
+    """
+    count = max(entry.length, 1)
+    outputs = -(-count // entry.decimation)
+    fitting = stride // WORD_BYTES
+    final = cause
+    if -(-outputs * lanes // 4) > fitting:
+        output = min((4 * fitting + 3) // lanes, outputs - 1)
+        beat = min(output * entry.decimation + entry.decimation - 1, count - 1)
+        if cause == DROP_NONE:
+            final = DROP_OVERFLOW
+        elif beat < report and not grouped:
+            raise Undecided(f"line of index {entry.tx_desc}: {cause} at beat {report} "
+                            f"against the slot end at beat {beat}")
+    if grouped and final != DROP_NONE:
+        return DROP_COMPOUND
+    return final
 
 
 # ----------------------------------------------------------------------------
@@ -1422,12 +1474,15 @@ def run(block, codes, overrange, triggers, build=None, gaps=(), info=None, stall
 
     descriptors = []
     group = None
+    stride = regs.slot_stride
 
     def close_group(complete=False, iq=None, last=None, saturated=False):
         nonlocal group
         if complete:
             entry = last.entry
             beams = entry.beams_minus_one + 1
+            complete = slot_cause(DROP_NONE, 0, entry, beams, stride, True) == DROP_NONE
+        if complete:
             descriptors.append(Descriptor(
                 group["index"], group["timestamp"], 2, DROP_NONE, members=group["member"] + 1,
                 lanes_per_sample=beams, lanes=beam_lanes(iq, beams), beams=beams,
@@ -1460,9 +1515,7 @@ def run(block, codes, overrange, triggers, build=None, gaps=(), info=None, stall
         result = None
         if not firing.busy and firing.cause == DROP_NONE:
             result = line(values, flags, firing.timestamp, entry, tables, build.has_wave_tx,
-                          build.accept_cutoff, firing.late, firing.pairs)
-            if firing.adc and result.cause == DROP_NONE:
-                result.cause = DROP_ADC
+                          build.accept_cutoff, firing.late, firing.pairs, firing.adc)
         size = _place(entry)
         continues = (group is not None and size > 1 and size == group["size"]
                      and entry.length == group["length"]
@@ -1503,10 +1556,14 @@ def run(block, codes, overrange, triggers, build=None, gaps=(), info=None, stall
         if firing.busy:
             continue
         beams = entry.beams_minus_one + 1
+        cause = None
+        if result is not None:
+            cause = slot_cause(result.cause, result.report, entry, 2 if entry.tap else beams,
+                               stride)
         if result is None:
             descriptors.append(Descriptor(firing.index, firing.timestamp, 3, firing.cause))
-        elif result.cause != DROP_NONE:
-            descriptors.append(Descriptor(firing.index, firing.timestamp, 3, result.cause,
+        elif cause != DROP_NONE:
+            descriptors.append(Descriptor(firing.index, firing.timestamp, 3, cause,
                                           beams=beams, tap=entry.tap))
         else:
             line_flags = (FLAG_EARLY if firing.early else 0) | \
@@ -1528,12 +1585,6 @@ def run(block, codes, overrange, triggers, build=None, gaps=(), info=None, stall
             descriptors.append(_busy_descriptor(firing.run))
     if group is not None:
         raise Undecided("the stimulus ends inside a compounding group")
-
-    # Slot end
-    stride = block.registers.slot_stride
-    for d in descriptors:
-        if d.state == 2 and 4 * len(d.lanes) > stride:
-            d.state, d.cause, d.lanes = 3, DROP_OVERFLOW, []
     return descriptors
 
 

@@ -417,24 +417,11 @@ class Expected:
     grouped: bool = False
 
 
-def line_outcome(values, flags, timestamp, entry, tables, build, late=None):
-    """Model line of one trigger with the build's options.
-
-    The delay engine reports DELAY one cycle after the first sample that
-    raises it, while the delay buffer reports its cause four cycles after the
-    line's last beat. The line keeps the first cause reported, so DELAY wins
-    over OVERRUN, WINDOW and ADC wherever it occurs in the line.
-    """
+def line_outcome(values, flags, timestamp, entry, tables, build, late=None, adc=False):
+    """Model line of one trigger with the build's options."""
     pairs = bm.needed_pairs(entry, tables, build.has_wave_tx, build.accept_cutoff)
-    result = bm.line(values, flags, timestamp, entry, tables, build.has_wave_tx,
-                     build.accept_cutoff, late, pairs)
-    if not entry.tap:
-        active = pairs[3]
-        outside = (result.frac < bm.FRAC_MIN) | (result.frac > bm.FRAC_MAX)
-        delay = np.nonzero((active & outside).any(axis=(1, 2)))[0]
-        if len(delay):
-            result.cause, result.cause_sample = bm.DROP_DELAY, int(delay[0])
-    return result
+    return bm.line(values, flags, timestamp, entry, tables, build.has_wave_tx,
+                   build.accept_cutoff, late, pairs, adc)
 
 
 def first_reach(entry, tables, build):
@@ -576,16 +563,12 @@ def predict(block_of, values, flags, triggers, regs, build, gaps, aims=()):
             out.append(Expected(number, 3, cause, index=index))
             continue
 
-        result = line_outcome(values, flags, trig["sample"], entry, block.tables(), build, late)
+        result = line_outcome(values, flags, trig["sample"], entry, block.tables(), build, late,
+                              number in gaps)
         own = result.cause
-        if own != bm.DROP_NONE and not entry.tap and not member_entry:
-            # Words of the line before its cause that already pass the slot end
-            lanes = entry.beams_minus_one + 1
-            done = -(-(result.cause_sample + 1) // entry.decimation)
-            if 4 * lanes * done > regs.slot_stride:
-                own = bm.DROP_OVERFLOW
-        if number in gaps and own == bm.DROP_NONE:
-            own = bm.DROP_ADC
+        lanes = 2 if entry.tap else entry.beams_minus_one + 1
+        if not member_entry:
+            own = bm.slot_cause(own, result.report, entry, lanes, regs.slot_stride)
         if member_entry:
             if group is None:
                 group = dict(size=size, length=entry.length, decimation=entry.decimation,
@@ -596,7 +579,8 @@ def predict(block_of, values, flags, triggers, regs, build, gaps, aims=()):
             group["weights"].append(entry.comp_weight)
             if group["member"] < size - 1:
                 continue
-            if group["dropped"]:
+            if group["dropped"] or bm.slot_cause(bm.DROP_NONE, 0, entry, lanes, regs.slot_stride,
+                                                 True) != bm.DROP_NONE:
                 close(bm.DROP_COMPOUND, number)
             else:
                 iq, _ = bm.compound(group["iq"], group["weights"])
@@ -622,12 +606,6 @@ def predict(block_of, values, flags, triggers, regs, build, gaps, aims=()):
             out.append(Expected(number, 2, bm.DROP_NONE, beams=beams, index=index, lanes=lanes,
                                 lanes_per_sample=beams, samples=len(lanes) // beams,
                                 overrange=result.overrange))
-
-    # The DMA writes its own drop of a group's closing line as COMPOUND
-    for d in out:
-        if d.state == 2 and 4 * len(d.lanes) > regs.slot_stride:
-            cause = bm.DROP_COMPOUND if d.grouped else bm.DROP_OVERFLOW
-            d.state, d.cause, d.lanes, d.samples = 3, cause, [], 0
     return out, decisions
 
 

@@ -130,6 +130,39 @@ def test_too_large_step_lags_pointer_above_range(scene):
 
 
 # ----------------------------------------------------------------------------
+# Order of drop causes
+# ----------------------------------------------------------------------------
+
+def test_line_cause_order():
+    beats = np.zeros(8, dtype=bool)
+
+    def at(*where):
+        hit = beats.copy()
+        hit[list(where)] = True
+        return hit
+
+    assert bm.line_cause(at(0), at(0), at(7), True) == (bm.DROP_DELAY, 7, 7)
+    assert bm.line_cause(at(3), at(3), beats, True) == (bm.DROP_OVERRUN, 3, 7)
+    assert bm.line_cause(at(4), at(2), beats, True) == (bm.DROP_WINDOW, 2, 7)
+    assert bm.line_cause(beats, beats, beats, True) == (bm.DROP_ADC, 7, 7)
+    assert bm.line_cause(beats, beats, beats) == (bm.DROP_NONE, 8, 8)
+
+
+def test_slot_end_against_an_upstream_cause(scene):
+    entry = replace(rel.templates(scene)[0], length=64, decimation=1)
+    # One beam and 16 words. With 4 words in the slot the first word that does
+    # not fit ends at beat 19, with 3 words at beat 15.
+    assert bm.slot_cause("none", 64, entry, 1, 16 * 16) == "none"
+    assert bm.slot_cause("none", 64, entry, 1, 4 * 16) == bm.DROP_OVERFLOW
+    assert bm.slot_cause(bm.DROP_DELAY, 10, entry, 1, 4 * 16) == bm.DROP_DELAY
+    assert bm.slot_cause(bm.DROP_DELAY, 15, entry, 1, 3 * 16) == bm.DROP_DELAY
+    with pytest.raises(bm.Undecided):
+        bm.slot_cause(bm.DROP_WINDOW, 63, entry, 1, 4 * 16)
+    assert bm.slot_cause(bm.DROP_WINDOW, 63, entry, 1, 4 * 16, grouped=True) == COMPOUND
+    assert bm.slot_cause("none", 64, entry, 1, 4 * 16, grouped=True) == COMPOUND
+
+
+# ----------------------------------------------------------------------------
 # Firing interval
 # ----------------------------------------------------------------------------
 
