@@ -69,7 +69,8 @@ SCENES = linear_7m5_points convex_2m5_c1400_45deg phased_2m5_45deg_near \
          release_drops_overrun release_drops_window release_drops_delay release_busy_group \
          release_bursts_mid_1 release_bursts_mid_2 release_bursts_full_1 release_bursts_full_2 \
          release_delay_steps release_last_token release_interval_scan \
-         release_short_lines release_storm_tags release_storm_tags_token
+         release_short_lines release_storm_tags release_storm_tags_token release_cause_order \
+         release_slot_end
 SCENE_DIR = build/scenes
 
 RANDOM_SEEDS = 1 2 3 4

@@ -35,6 +35,8 @@ TEMPLATES      = ("focused", "plane40", "plane0", "diverging")
 CAUSES         = ("config", "sequence", "busy", "adc", "overrun", "window", "delay")
 STORM_LEAD     = 2000         # samples from the last line that holds a tag to the storm
 STALL_TAIL     = 1200         # bus stall past the last storm trigger
+NEAR_SEPARATION = 4e-3        # wide beams whose window error starts at beat 0
+CAUSE_MARGIN   = 32           # samples on either side of a late ADC gap
 
 
 @dataclass
@@ -45,6 +47,7 @@ class Shot:
     gap: float = None                # samples after the previous trigger, None for relaxed
     desc: int = None                 # trigger descriptor, the entry's own when None
     adc_gap: bool = False
+    gap_offset: int = GAP_OFFSET     # ADC gap this many samples after the trigger
     stall: int = None                # bus stalled this many samples from the trigger
 
 
@@ -272,9 +275,84 @@ def tag_storm(scene, storm=100, length=16, after=4, stall=True, token=False, spa
     return shots + burst + rest
 
 
+def hit_beats(entry, tables):
+    """First beats that raise DELAY and WINDOW on a line, None where none does."""
+    ptr, frac, _, active = bm.needed_pairs(entry, tables)
+    index = ptr - ptr.min(axis=2, keepdims=True)
+    outside = (frac < bm.FRAC_MIN) | (frac > bm.FRAC_MAX)
+    first = []
+    for hit in (active & outside, active & (index > bm.WINDOW_DEPTH - 1)):
+        beats = np.nonzero(hit.any(axis=(1, 2)))[0]
+        first.append(int(beats[0]) if len(beats) else None)
+    return tuple(first)
+
+
+def late_gap(entry, tables, beat):
+    """ADC gap offset after the latest front time of beat and before the line's end.
+
+    The line must follow a relaxed trigger, so its front is idle and its setup
+    starts at once.
+    """
+    ptr, _, _, active = bm.needed_pairs(entry, tables)
+    count = ptr.shape[0]
+    needed = np.where(active, ptr, -1).max(axis=(1, 2))
+    data = np.maximum.accumulate(needed - np.arange(count)) + np.arange(count)
+    latest = max(3 + bm.SETUP_MAX + beat, int(data[beat]) + bm.LOAD_MAX)
+    earliest_end = int(data[-1]) + 1
+    if earliest_end - latest < 2 * CAUSE_MARGIN:
+        raise ValueError(f"no room for a gap between beat {beat} and the line's end")
+    return (latest + earliest_end) // 2
+
+
+def cause_order(scene, step=0x2400):
+    """Lines that meet DELAY and a delay-buffer cause, in both orders in time.
+
+    The steep lines raise DELAY within a few beats. The gap, window error or
+    overrun of the delay buffer comes before or after that beat. The last
+    cases meet two buffer causes.
+    """
+    tables = mbf_scene.bit_tables(scene)
+    base = templates(scene)
+    steep = replace(base[0], depth_step=step)
+    near = replace(wide(base[0], separation=NEAR_SEPARATION), depth_step=step)
+    far = replace(wide(base[0]), depth_step=step)
+    delay_beat, _ = hit_beats(steep, tables)
+    shots = [Shot(replace(base[0]), 0),
+             Shot(replace(steep), 0, adc_gap=True),
+             Shot(replace(steep), 0, adc_gap=True,
+                  gap_offset=late_gap(steep, tables, delay_beat)),
+             Shot(near, 0),
+             Shot(far, 0),
+             Shot(replace(base[0], length=LONG_LENGTH), 0),
+             Shot(replace(steep), 0, gap=LATE_OFFSET),
+             Shot(replace(base[0], length=LONG_LENGTH), 0),
+             Shot(wide(base[0], separation=NEAR_SEPARATION), 0, gap=LATE_OFFSET),
+             Shot(wide(base[0]), 0, adc_gap=True),
+             Shot(replace(base[0]), 0)]
+    return shots
+
+
+def slot_end(scene, step=0x2400, short=64):
+    """Lines, a DELAY line and groups against a slot shorter than the long lines.
+
+    The case sets a slot stride that holds the short lines only. The DELAY
+    line raises its cause long before its first word that does not fit.
+    """
+    base = templates(scene)
+    steep = replace(base[0], depth_step=step)
+    shots = [Shot(replace(base[0], length=short), 0),
+             Shot(replace(base[0]), 0),
+             Shot(steep, 0)]
+    shots += [Shot(member(base[0], 3, m), 0) for m in range(3)]
+    shots += [Shot(member(replace(base[0], length=short), 2, m), 0) for m in range(2)]
+    shots.append(Shot(replace(base[0], length=short), 0))
+    return shots
+
+
 PLANS = dict(member_drops=member_drops, busy_group=busy_group, bursts=bursts,
              delay_steps=delay_steps, last_token=last_token, short_lines=short_lines,
-             interval_scan=interval_scan, tag_storm=tag_storm)
+             interval_scan=interval_scan, tag_storm=tag_storm, cause_order=cause_order,
+             slot_end=slot_end)
 
 
 # ----------------------------------------------------------------------------
@@ -354,21 +432,34 @@ def backlog(shots, last):
     return total
 
 
+def gaps_of(shots, times):
+    """ADC valid gaps (sample, cycles) of the shots that ask for one."""
+    return [(t + shot.gap_offset, GAP_CYCLES) for t, shot in zip(times, shots) if shot.adc_gap]
+
+
 def stalls_of(shots, times):
     """Bus stall windows (start, end) in samples from the first trigger."""
     return [(t, t + shot.stall) for t, shot in zip(times, shots) if shot.stall]
 
 
-def zero_run(scene, shots, tables=None):
+def with_stride(writes, stride):
+    """Program writes with the slot stride replaced, when one is given."""
+    if stride is None:
+        return writes
+    return [(address, stride if address == bm.REG_SLOT_STRIDE else data)
+            for address, data in writes]
+
+
+def zero_run(scene, shots, tables=None, stride=None):
     """Descriptors of a plan on silent ADC data, for rule checks."""
     tables = tables or mbf_scene.bit_tables(scene)
     entries = [replace(shot.entry, tx_desc=index) for index, shot in enumerate(shots)]
-    block = bm.program(mbf_gen.writes_for(entries, tables))
+    block = bm.program(with_stride(mbf_gen.writes_for(entries, tables), stride))
     times = schedule(shots, tables)
     total = times[-1] + 4096
     triggers = [(t, e.tx_desc if shot.desc is None else shot.desc)
                 for t, e, shot in zip(times, entries, shots)]
-    gaps = [(t + GAP_OFFSET, GAP_CYCLES) for t, shot in zip(times, shots) if shot.adc_gap]
+    gaps = gaps_of(shots, times)
     codes = np.zeros((bm.CHANNELS, total), dtype=np.int64)
     return bm.run(block, codes, np.zeros_like(codes, dtype=bool), triggers, gaps=gaps,
                   stalls=stalls_of(shots, times)), times
@@ -378,6 +469,7 @@ def generate(path, out):
     """Program, triggers, gaps, reads and expected lines of a release case."""
     scene, release = load_case(path)
     plan = dict(release)
+    stride = plan.pop("slot_stride", None)
     shots = PLANS[plan.pop("plan")](scene, **plan)
     if len(shots) > bm.LINE_ENTRIES:
         raise ValueError("more triggers than line-table entries")
@@ -388,7 +480,7 @@ def generate(path, out):
         shot.entry = replace(shot.entry, tx_desc=index)
         entries.append(shot.entry)
     reads = release.get("plan") == "interval_scan"
-    writes = mbf_gen.writes_for(entries, tables)
+    writes = with_stride(mbf_gen.writes_for(entries, tables), stride)
     if reads:
         other = shadow_tables(tables)
         extra = bm.table_writes(other, 0)
@@ -416,7 +508,7 @@ def generate(path, out):
 
     triggers = [(t, shot.entry.tx_desc if shot.desc is None else shot.desc)
                 for t, shot in zip(times, shots)]
-    gaps = [(t + GAP_OFFSET, GAP_CYCLES) for t, shot in zip(times, shots) if shot.adc_gap]
+    gaps = gaps_of(shots, times)
     info = {}
     stalls = stalls_of(shots, times)
     descriptors = bm.run(block, codes, flags, triggers, gaps=gaps, info=info, stalls=stalls)

@@ -133,6 +133,36 @@ def test_too_large_step_lags_pointer_above_range(scene):
 # Order of drop causes
 # ----------------------------------------------------------------------------
 
+CAUSE_ORDER = ["none", "delay", "delay", "delay", "delay", "none", "delay", "none",
+               "overrun", "window", "none"]
+
+
+def test_delay_wins_over_buffer_causes_in_either_order(scene):
+    tables = rel.mbf_scene.bit_tables(scene)
+    shots = rel.cause_order(scene)
+    descriptors, _ = rel.zero_run(scene, shots)
+    assert [d.cause for d in descriptors] == CAUSE_ORDER
+    assert [d.index for d in descriptors] == list(range(len(shots)))
+
+    # The buffer's cause comes first in time on lines 1, 3 and 6, after the
+    # DELAY beat on lines 2 and 4.
+    delay = [rel.hit_beats(shot.entry, tables)[0] for shot in shots]
+    window = [rel.hit_beats(shot.entry, tables)[1] for shot in shots]
+    assert shots[1].gap_offset < bm.SETUP_MIN + delay[1]
+    assert shots[2].gap_offset == rel.late_gap(shots[2].entry, tables, delay[2])
+    assert window[3] == 0 < delay[3]
+    assert delay[4] < window[4]
+
+    # With the depth step of the plain line, the same firings at the same
+    # offsets raise the buffer's causes alone.
+    plain = [replace(shot, entry=replace(shot.entry, depth_step=0x2000)) for shot in shots]
+    assert all(rel.hit_beats(shot.entry, tables)[0] is None for shot in plain)
+    descriptors, _ = rel.zero_run(scene, plain)
+    assert [d.cause for d in descriptors][:7] == [
+        "none", bm.DROP_ADC, bm.DROP_ADC, bm.DROP_WINDOW, bm.DROP_WINDOW, "none",
+        bm.DROP_OVERRUN]
+
+
 def test_line_cause_order():
     beats = np.zeros(8, dtype=bool)
 
@@ -160,6 +190,16 @@ def test_slot_end_against_an_upstream_cause(scene):
         bm.slot_cause(bm.DROP_WINDOW, 63, entry, 1, 4 * 16)
     assert bm.slot_cause(bm.DROP_WINDOW, 63, entry, 1, 4 * 16, grouped=True) == COMPOUND
     assert bm.slot_cause("none", 64, entry, 1, 4 * 16, grouped=True) == COMPOUND
+
+
+def test_slot_end_gives_overflow_delay_and_compound(scene):
+    descriptors, _ = rel.zero_run(scene, rel.slot_end(scene), stride=256)
+    assert [(d.index, d.state, d.cause, d.members) for d in descriptors] == [
+        (0, 2, "none", 1), (1, 3, bm.DROP_OVERFLOW, 1), (2, 3, bm.DROP_DELAY, 1),
+        (5, 3, COMPOUND, 3), (7, 2, "none", 2), (8, 2, "none", 1)]
+    descriptors, _ = rel.zero_run(scene, rel.slot_end(scene))
+    assert [d.cause for d in descriptors] == ["none", "none", bm.DROP_DELAY, "none", "none",
+                                              "none"]
 
 
 # ----------------------------------------------------------------------------
