@@ -1101,6 +1101,8 @@ LOAD_MAX       = 24           # window load after the last needed sample
 INTAKE         = 20
 SPACED_MIN     = 2            # triggers this far apart never find the intake full
 SETUP_READS    = 16           # consecutive line-table reads of a setup, no decision then
+SETUP_RESUME   = 4            # cycles from a setup's last read to the next decision, at most
+RESTART_WAIT   = 2            # cycles a restart may add to the next decision
 SETUP_READ_LAG = 41          # first setup read after leaving the queue, at the latest
 LAG_KEPT       = 2040         # a needed sample this old or younger is never lost
 LAG_LOST       = 2088         # older at a line's first sample is always lost
@@ -1249,7 +1251,7 @@ class _Sequencer:
             if last <= low < first + SETUP_READS:
                 low = first + SETUP_READS
             if first <= high and last + SETUP_READS >= low:
-                high = max(high, last + SETUP_READS + 1)
+                high = max(high, last + SETUP_READS - 1 + SETUP_RESUME)
         return low, high
 
     def queue(self, item):
@@ -1372,7 +1374,7 @@ def timing(triggers, walker, prepare, stalls=()):
         high = max(timestamp + 1, ahead.decide[1] + 1 if ahead else 0)
         firing.index, firing.cause = walker.decide(descriptor)
         if walker.restarted:
-            high += 1
+            high += RESTART_WAIT
         if state.queue_own_run(state.stopped(low, high)):
             high += 1
         firing.decide = state.stopped(low, high)
