@@ -1246,11 +1246,12 @@ class _Sequencer:
         A setup reads in SETUP_READS cycles from a first read in [first,
         last], so every cycle from last to first + SETUP_READS - 1 surely has
         a read and the decision cannot be earlier than first + SETUP_READS.
+        A decision in the cycle before the first read may be held as well.
         """
         for first, last in self.setups:
             if last <= low < first + SETUP_READS:
                 low = first + SETUP_READS
-            if first <= high and last + SETUP_READS >= low:
+            if first - 1 <= high and last + SETUP_READS >= low:
                 high = max(high, last + SETUP_READS - 1 + SETUP_RESUME)
         return low, high
 
