@@ -22,6 +22,9 @@ ZONE_NEVER     = 8191
 G_NEVER        = (1 << 26) - 1
 OVERRANGE_MAX  = 65535
 WORD_BYTES     = 16
+PACKER_LATENCY = 49           # front sample to its word leaving the DMA's packer, compounding built
+DMA_DROP_MAX   = 16           # slot end drop to the line status after that word, assumed
+REPORT_DELAY   = {"delay": 1, "overrun": 4, "window": 4, "adc": 4}
 NCO_SEGMENTS   = 8
 FIR_TAPS       = 32
 GAIN_ENTRIES   = 64
@@ -614,9 +617,12 @@ def slot_cause(cause, report, entry, lanes, stride, grouped=False):
     slot is dropped by the DMA with OVERFLOW. An upstream cause reported no
     later than the front takes the last sample of the first word that does
     not fit wins, since that word leaves the packer 45 cycles or more after
-    the sample. A report after that sample races the DMA's drop through the
-    front holds between them, so the model stops with Undecided. The
-    descriptor of a group place shows COMPOUND for any cause.
+    the sample. The DMA's drop wins when the report comes so much later that
+    the word has left the packer DMA_DROP_MAX cycles before it even without
+    front holds. The interface specification does not time the DMA's drop,
+    so that figure is the model's own, and a report between the two stops
+    the model with Undecided. The descriptor of a group place shows COMPOUND
+    for any cause.
     """
     count = max(entry.length, 1)
     outputs = -(-count // entry.decimation)
@@ -625,7 +631,8 @@ def slot_cause(cause, report, entry, lanes, stride, grouped=False):
     if -(-outputs * lanes // 4) > fitting:
         output = min((4 * fitting + 3) // lanes, outputs - 1)
         beat = min(output * entry.decimation + entry.decimation - 1, count - 1)
-        if cause == DROP_NONE:
+        lead = report - beat + REPORT_DELAY.get(cause, 0)
+        if cause == DROP_NONE or lead > PACKER_LATENCY + DMA_DROP_MAX:
             final = DROP_OVERFLOW
         elif beat < report and not grouped:
             raise Undecided(f"line of index {entry.tx_desc}: {cause} at beat {report} "

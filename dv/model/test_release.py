@@ -188,6 +188,14 @@ def test_slot_end_against_an_upstream_cause(scene):
     assert bm.slot_cause(bm.DROP_DELAY, 15, entry, 1, 3 * 16) == bm.DROP_DELAY
     with pytest.raises(bm.Undecided):
         bm.slot_cause(bm.DROP_WINDOW, 63, entry, 1, 4 * 16)
+
+    # Reported long after the first word past the slot end left the packer
+    long = replace(entry, length=200)
+    lead = bm.PACKER_LATENCY + bm.DMA_DROP_MAX - 4
+    assert bm.slot_cause(bm.DROP_WINDOW, 19 + lead + 1, long, 1, 4 * 16) == bm.DROP_OVERFLOW
+    with pytest.raises(bm.Undecided):
+        bm.slot_cause(bm.DROP_WINDOW, 19 + lead, long, 1, 4 * 16)
+    assert bm.slot_cause(bm.DROP_DELAY, 19 + lead + 4, long, 1, 4 * 16) == bm.DROP_OVERFLOW
     assert bm.slot_cause(bm.DROP_WINDOW, 63, entry, 1, 4 * 16, grouped=True) == COMPOUND
     assert bm.slot_cause("none", 64, entry, 1, 4 * 16, grouped=True) == COMPOUND
 
