@@ -43,6 +43,7 @@ module mbf_axi_slave_mem
   int                    response_latency = RESPONSE_LATENCY;
   int                    ready_low_percent = READY_LOW_PERCENT;
   bit                    stall = 1'b0;
+  bit                    keep_responses = 1'b0;
   int                    error_burst = -1;
   logic [AXI_ADDR_W-1:0] error_addr_low = '0;
   logic [AXI_ADDR_W-1:0] error_addr_high = '0;
@@ -226,7 +227,17 @@ module mbf_axi_slave_mem
   always @(posedge i_clk) begin
     cycle++;
 
-    if (!i_rst_n) begin
+    if (!i_rst_n && keep_responses) begin
+      // A slave outside the block's reset still owes its responses, and
+      // presents them from the first cycle after reset
+      bursts.delete();
+      beats.delete();
+      foreach (pending[i]) pending[i].due = 0;
+      outstanding = pending.size();
+      o_awready <= 1'b0;
+      o_wready  <= 1'b0;
+      o_bvalid  <= 1'b0;
+    end else if (!i_rst_n) begin
       flush();
       o_awready <= 1'b0;
       o_wready  <= 1'b0;
