@@ -609,6 +609,7 @@ module mbf_tb_top
   `include "mbf_test_release.svh"
   `include "mbf_test_random.svh"
   `include "mbf_test_storm.svh"
+  `include "mbf_test_corners.svh"
 
   initial begin
     longint unsigned limit;
@@ -654,6 +655,7 @@ module mbf_tb_top
         bit found;
         run_perf_test(test_name, found);
         if (!found) run_interval_test(test_name, found);
+        if (!found) run_corner_test(test_name, found);
         if (!found) test_fail("unknown test");
       end
     endcase
