@@ -327,7 +327,7 @@ def draw_frame(rng, probe, tables, options):
     while len(specs) < target:
         roll = rng.random()
         tx_kind = str(rng.choice(kinds))
-        if roll < 0.18:
+        if roll < 0.18 and options.get("groups", True):
             size = int(rng.choice([2, 3, 4, 16] if options["big_group"] else [2, 3, 4]))
             options["big_group"] = options["big_group"] and size != 16
             if size == 16:
@@ -359,7 +359,7 @@ def draw_frame(rng, probe, tables, options):
             for entry in members:
                 entry.depth_step = step
                 specs.append(Spec(entry, "group"))
-        elif roll < 0.28:
+        elif roll < 0.28 and options.get("taps", True):
             specs.append(Spec(draw_tap_entry(rng), "tap"))
         elif roll < 0.34 and options["storms"] > 0:
             options["storms"] -= 1
@@ -1344,7 +1344,7 @@ def draw_axi(rng, phase, stress, latency=None):
     return axi
 
 
-def generate(seed, out, build=None):
+def generate(seed, out, build=None, frames=2):
     rng = np.random.default_rng(seed)
     build = build or bm.Build()
     probe_kinds = [PROBES[seed % 3], PROBES[(seed + 1) % 3]]
@@ -1358,9 +1358,17 @@ def generate(seed, out, build=None):
                        foreign=2, early=3, overrange=2, gaps=1, slot_end=bool(rng.random() < 0.3),
                        desc_base=int(rng.integers(0, 251)), overrun=True, edge=number == 1,
                        phase=number)
+        # The build without options draws only what it can run, so that its
+        # CONFIG tokens come from the drawn faults alone
+        if not build.has_wave_tx:
+            options["tx_kinds"] = ["focused"]
+        options["taps"] = build.has_tap
+        options["groups"] = build.has_compound
+        if not build.has_compound:
+            options["big_group"] = options["group_storm"] = False
         phase = Phase(rng, kind, options, build, seed)
         phase.program()
-        phase.schedule(2, 1000)
+        phase.schedule(frames, 1000)
         phase.stream()
         phase.draw_gaps()
         phase.traffic(swaps=number == 0)
@@ -1396,8 +1404,12 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description="Draw a random scan and its expected lines.")
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--frames", type=int, default=2, help="frames of the walk in each phase")
+    parser.add_argument("--minimal", action="store_true",
+                        help="expect the build without compounding, tap and wave transmits")
     args = parser.parse_args(argv)
-    summary, _ = generate(args.seed, args.out)
+    build = bm.Build(False, False, False) if args.minimal else bm.Build()
+    summary, _ = generate(args.seed, args.out, build, args.frames)
     for number, phase in enumerate(summary["phases"]):
         print(f"RANDOM seed={args.seed} phase={number} probe={phase['probe']} "
               f"triggers={phase['triggers']} descriptors={phase['descriptors']} "
