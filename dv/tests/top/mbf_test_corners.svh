@@ -208,6 +208,66 @@ task automatic test_axi_error_mid();
 endtask
 
 // ----------------------------------------------------------------------------
+// Error response on a final descriptor
+// ----------------------------------------------------------------------------
+// Four-beam lines just over their length apart, so the final descriptor of
+// line 1 goes out while the bursts of line 2 are on the bus. The error is
+// armed once line 1's in-progress descriptor has been written, so it hits the
+// final one. The line still counts as complete and only DESC_ERROR and the
+// interrupt report it.
+task automatic test_final_desc_error();
+  localparam int LINES = 3;
+  localparam int BAD_LINE = 1;
+  line_entry_t                  lines        [$];
+  logic        [AXI_ADDR_W-1:0] entry_addr;
+  logic        [          31:0] value;
+  int                           scanned = 0;
+  bit                           opened = 1'b0;
+  int                           beats_before;
+  lines.push_back(focused_entry(
+                  8'd7, NUM_BEAMS, LINE_LENGTH, LINE_DECIM, LINE_START_SAMPLE, BEAM_SPACING));
+  bring_up(lines, 1);
+  u_axi.response_latency = 48;
+  write_reg(REG_IRQ_ENABLE, 32'(1) << EVENT_DESC_ERROR);
+  events_ignored = 32'(1) << EVENT_DESC_ERROR;
+  entry_addr = desc_base + AXI_ADDR_W'(BAD_LINE * DESC_BYTES);
+
+  corner_short_lines(LINES, 8'd7, LINE_LENGTH + 64, 18.0e-3);
+  while (!opened) begin
+    @(posedge clk);
+    for (; scanned < u_axi.image.writes.size(); scanned++) begin
+      if (u_axi.image.writes[scanned].addr == entry_addr &&
+          decode_descriptor(u_axi.image.writes[scanned].data).state == DESC_IN_PROGRESS)
+        opened = 1'b1;
+    end
+  end
+  u_axi.error_addr_low   = entry_addr;
+  u_axi.error_addr_high  = entry_addr + AXI_ADDR_W'(DESC_BYTES);
+  u_axi.error_addr_count = 1;
+
+  while (u_axi.error_responses == 0) @(posedge clk);
+  beats_before = u_axi.beat_count;
+  wait_lines(LINES - 1);
+  if (u_axi.error_responses != 1)
+    test_fail($sformatf("%0d error responses sent", u_axi.error_responses));
+  check_scoreboard();
+  $display("%0d beats after the failed final descriptor", u_axi.beat_count - beats_before);
+
+  if (u_scoreboard.lines.size() != LINES) test_fail("a descriptor is missing");
+  if (!u_scoreboard.lines[BAD_LINE].desc_error) test_fail("the error hit another write");
+  if (u_scoreboard.lines[BAD_LINE].desc.state != DESC_COMPLETE)
+    test_fail("line with the failed final descriptor not complete");
+  read_reg(REG_EVENTS, value);
+  if (!value[EVENT_DESC_ERROR]) test_fail("DESC_ERROR not set");
+  if (irq !== 1'b1) test_fail("no interrupt after the descriptor error");
+  for (int n = 0; n < LINES; n++) begin
+    for (int beam = 0; beam < NUM_BEAMS; beam++) begin
+      check_echo_peak(n, NUM_BEAMS, beam, depth_to_output(18.0e-3, LINE_START_SAMPLE, LINE_DECIM));
+    end
+  end
+endtask
+
+// ----------------------------------------------------------------------------
 // Short rings under backpressure
 // ----------------------------------------------------------------------------
 // One-burst lines at a short interval with tokens between them. The slave
@@ -266,6 +326,7 @@ task automatic run_corner_test(input string name, output bit found);
     "reset_first_cycle":    test_reset_first_cycle();
     "reset_stale_response": test_reset_stale_response();
     "axi_error_mid":        test_axi_error_mid();
+    "final_desc_error":     test_final_desc_error();
     "ring4_pressure":       test_ring4_pressure();
     "ring1_pressure":       test_ring1_pressure();
     default:                found = 1'b0;
