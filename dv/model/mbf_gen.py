@@ -21,6 +21,7 @@ PROGRAM_FILE   = "program.txt"
 TRIGGER_FILE   = "triggers.txt"
 EXPECT_FILE    = "expect.txt"
 MANIFEST_FILE  = "manifest.json"
+FLAGS_FILE     = "flags.txt"
 TABLE_BANK     = 1            # shadow bank of every table after reset
 RING_BASE      = 0x10000000
 DESC_BASE      = 0x0F000000
@@ -149,6 +150,9 @@ def generate(scene_path, out, groups="all", hp_shift=None, slots=None, build=Non
             handle.write(f"T {time} {descriptor} {name}\n")
             names.append(name)
     bm.write_expected(descriptors, os.path.join(out, EXPECT_FILE))
+    with open(os.path.join(out, FLAGS_FILE), "w") as handle:
+        for n, d in enumerate(descriptors):
+            handle.write(f"F {n} {d.overrange} {d.flags}\n")
 
     # Descriptor to scan lines, for the image check
     firing_of = {index: firing for index, firing in enumerate(scene.firings)}

@@ -101,11 +101,42 @@ task automatic play_triggers(string folder, output longint last);
 endtask
 
 // ----------------------------------------------------------------------------
+// Overrange counts and flags
+// ----------------------------------------------------------------------------
+// The model's count and flags of every descriptor, in descriptor order. A
+// scene folder written before the file existed is refused, so the check
+// cannot be skipped unnoticed.
+task automatic check_scene_flags(string name);
+  int handle;
+  int n, count, flags;
+  int rows = 0;
+  handle = $fopen(name, "r");
+  if (handle == 0) test_fail($sformatf("cannot open %s", name));
+  while ($fscanf(handle, " F %d %d %d", n, count, flags) == 3) begin
+    descriptor_t got;
+    if (n != rows || n >= u_scoreboard.lines.size()) test_fail($sformatf("%s: row %0d", name, n));
+    got = u_scoreboard.lines[n].desc;
+    if (int'(got.overrange_count) != count || int'(got.flags) != flags) begin
+      test_fail($sformatf("descriptor %0d: overrange count %0d flags 0x%0h, model %0d and 0x%0h",
+                          n, got.overrange_count, got.flags, count, flags));
+    end
+    rows++;
+  end
+  $fclose(handle);
+  if (rows != u_scoreboard.lines.size()) begin
+    test_fail($sformatf("%s holds %0d rows for %0d descriptors", name, rows,
+                        u_scoreboard.lines.size()));
+  end
+  $display("SCENE: overrange count and flags of %0d descriptors compared", rows);
+endtask
+
+// ----------------------------------------------------------------------------
 // Scene test
 // ----------------------------------------------------------------------------
 // The expected lines come from the bit-true model through +EXPECT, which
 // defaults to the scene's own expect.txt. Descriptor flags are not in that
-// file, so their event bits are left out of the counter check.
+// file, so their event bits are left out of the counter check, and the
+// count and flags of each descriptor are compared from flags.txt instead.
 task automatic test_scene();
   string  folder;
   string  dump_name;
@@ -125,6 +156,7 @@ task automatic test_scene();
   lines_wanted = u_scoreboard.predicted_lines();
   wait_lines(lines_wanted, longint'(last - adc_index) + SCENE_DRAIN);
   check_scoreboard();
+  check_scene_flags({folder, "/flags.txt"});
   if ($value$plusargs("DUMP=%s", dump_name)) u_scoreboard.dump_lines(dump_name);
   $display("SCENE: %0d lines compared with %s", u_scoreboard.lines.size(),
            u_scoreboard.expect_file);
