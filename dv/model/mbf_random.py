@@ -724,10 +724,17 @@ def table_read_checks(rng, block, bank_tables, count):
     return reads
 
 
-def register_checks(regs, enable_value=1, irq_enable=0):
+def features_value(build):
+    """FEATURES with the option bits of the build."""
+    options = (build.has_compound << 24) | (build.has_tap << 25) | (build.has_wave_tx << 26)
+    return (FEATURES_VALUE & ~0x07000000) | options
+
+
+def register_checks(regs, enable_value=1, irq_enable=0, build=None):
     """Reads of every register with its value, or a mask on reserved bits."""
     dead = sum(1 << c for c in range(bm.CHANNELS) if regs.dead_channels[c])
-    checks = [(REG_ID, ID_VALUE, 0xFFFFFFFF), (REG_FEATURES, FEATURES_VALUE, 0xFFFFFFFF),
+    features = features_value(build or bm.Build())
+    checks = [(REG_ID, ID_VALUE, 0xFFFFFFFF), (REG_FEATURES, features, 0xFFFFFFFF),
               (bm.REG_CTRL, enable_value, 0xFFFFFFFF), (REG_STATUS, 0, 0xFFFFFE08),
               (REG_EVENTS, 0, 0xFFFC0000), (REG_IRQ_ENABLE, irq_enable, 0xFFFFFFFF),
               (REG_IRQ_PENDING, 0, 0xFFFC0000), (bm.REG_SWAP, 0, 0xFFFFFF00),
@@ -1054,7 +1061,7 @@ class Phase:
             self.draw_swaps()
         # Writes to an active bank are refused only until the first swap request
         refuse_end = min([s["sample"] for s in self.swaps] + [last])
-        checks = register_checks(self.regs, 1, self.irq_enable)
+        checks = register_checks(self.regs, 1, self.irq_enable, self.build)
         checks += table_read_checks(rng, block, self.tables, 60)
         for address, value, mask in checks:
             self.events.append((int(rng.integers(first, last + 1)), "R",
