@@ -69,13 +69,17 @@ SCENES = linear_7m5_points convex_2m5_c1400_45deg phased_2m5_45deg_near \
          release_drops_overrun release_drops_window release_drops_delay release_busy_group \
          release_bursts_mid_1 release_bursts_mid_2 release_bursts_full_1 release_bursts_full_2 \
          release_delay_steps release_last_token release_interval_scan \
-         release_short_lines release_storm_tags release_storm_tags_token
+         release_short_lines release_storm_tags release_storm_tags_token \
+         linear_7m5_near_multiline
 SCENE_DIR = build/scenes
 
-RANDOM_SEEDS = 1 2 3 4
+RANDOM_SEEDS     = 1 2 3 4 5 6 7 8
+RANDOM_MIN_SEEDS = 5 6 7 8
 
 scenes: $(SCENES:%=$(SCENE_DIR)/%/expect.txt) $(SCENE_DIR)/min_linear_7m5_points/expect.txt \
-        $(RANDOM_SEEDS:%=$(SCENE_DIR)/random_%/summary.json)
+        $(SCENE_DIR)/min_linear_7m5_near_multiline/expect.txt \
+        $(RANDOM_SEEDS:%=$(SCENE_DIR)/random_%/summary.json) \
+        $(RANDOM_MIN_SEEDS:%=$(SCENE_DIR)/min_random_%/summary.json)
 
 $(SCENE_DIR)/%/expect.txt: dv/tests/cases/%.json $(wildcard dv/model/*.py)
 	$(PYTHON) dv/model/mbf_gen.py $< --out $(@D)
@@ -86,8 +90,14 @@ $(SCENE_DIR)/release_%/expect.txt: dv/tests/cases/release/%.json dv/tests/cases/
 $(SCENE_DIR)/min_linear_7m5_points/expect.txt: dv/tests/cases/linear_7m5_points.json $(wildcard dv/model/*.py)
 	$(PYTHON) dv/model/mbf_gen.py $< --minimal --out $(@D)
 
+$(SCENE_DIR)/min_linear_7m5_near_multiline/expect.txt: dv/tests/cases/linear_7m5_near_multiline.json $(wildcard dv/model/*.py)
+	$(PYTHON) dv/model/mbf_gen.py $< --minimal --out $(@D)
+
 $(SCENE_DIR)/random_%/summary.json: $(wildcard dv/model/*.py)
 	$(PYTHON) dv/model/mbf_random.py --seed $* --out $(@D)
+
+$(SCENE_DIR)/min_random_%/summary.json: $(wildcard dv/model/*.py)
+	$(PYTHON) dv/model/mbf_random.py --seed $* --minimal --out $(@D)
 
 # ----------------------------------------------------------------------------
 # Elaboration by the synthesis tool's design rules
