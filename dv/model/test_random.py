@@ -67,6 +67,22 @@ def test_entries_fit_and_pass_checks(kind):
             assert steer <= np.sin(np.radians(45.0)) + 1e-6
 
 
+def test_minimal_build_draws_only_what_it_runs():
+    minimal = bm.Build(False, False, False)
+    for seed in range(4):
+        rng = np.random.default_rng(seed)
+        options = dict(OPTIONS, tx_kinds=["focused"], taps=False, groups=False,
+                       big_group=False, group_storm=False)
+        p = mr.Phase(rng, mr.PROBES[seed % 3], options, minimal, seed)
+        p.program()
+        for spec in p.specs:
+            assert not spec.entry.tap
+            assert spec.entry.comp_members_minus_one == 0
+            assert bm.config_fails(spec.entry, minimal) == spec.config_error
+    assert mr.features_value(minimal) & 0x07000000 == 0
+    assert mr.features_value(bm.Build()) == mr.FEATURES_VALUE
+
+
 def test_group_members_share_their_settings():
     for seed in range(6):
         p = phase(seed)
