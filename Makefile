@@ -74,7 +74,7 @@ SCENES = linear_7m5_points convex_2m5_c1400_45deg phased_2m5_45deg_near \
 SCENE_DIR = build/scenes
 
 RANDOM_SEEDS     = 1 2 3 4 5 6 7 8 12
-RANDOM_MIN_SEEDS = 5 6 7 8
+RANDOM_MIN_SEEDS = 5 6 7 8 12
 
 scenes: $(SCENES:%=$(SCENE_DIR)/%/expect.txt) $(SCENE_DIR)/min_linear_7m5_points/expect.txt \
         $(SCENE_DIR)/min_linear_7m5_near_multiline/expect.txt \
