@@ -327,7 +327,7 @@ def draw_frame(rng, probe, tables, options):
     while len(specs) < target:
         roll = rng.random()
         tx_kind = str(rng.choice(kinds))
-        if roll < 0.18:
+        if roll < 0.18 and options.get("groups", True):
             size = int(rng.choice([2, 3, 4, 16] if options["big_group"] else [2, 3, 4]))
             options["big_group"] = options["big_group"] and size != 16
             if size == 16:
@@ -359,7 +359,7 @@ def draw_frame(rng, probe, tables, options):
             for entry in members:
                 entry.depth_step = step
                 specs.append(Spec(entry, "group"))
-        elif roll < 0.28:
+        elif roll < 0.28 and options.get("taps", True):
             specs.append(Spec(draw_tap_entry(rng), "tap"))
         elif roll < 0.34 and options["storms"] > 0:
             options["storms"] -= 1
@@ -702,10 +702,17 @@ def table_read_checks(rng, block, bank_tables, count):
     return reads
 
 
-def register_checks(regs, enable_value=1, irq_enable=0):
+def features_value(build):
+    """FEATURES with the option bits of the build."""
+    options = (build.has_compound << 24) | (build.has_tap << 25) | (build.has_wave_tx << 26)
+    return (FEATURES_VALUE & ~0x07000000) | options
+
+
+def register_checks(regs, enable_value=1, irq_enable=0, build=None):
     """Reads of every register with its value, or a mask on reserved bits."""
     dead = sum(1 << c for c in range(bm.CHANNELS) if regs.dead_channels[c])
-    checks = [(REG_ID, ID_VALUE, 0xFFFFFFFF), (REG_FEATURES, FEATURES_VALUE, 0xFFFFFFFF),
+    features = features_value(build or bm.Build())
+    checks = [(REG_ID, ID_VALUE, 0xFFFFFFFF), (REG_FEATURES, features, 0xFFFFFFFF),
               (bm.REG_CTRL, enable_value, 0xFFFFFFFF), (REG_STATUS, 0, 0xFFFFFE08),
               (REG_EVENTS, 0, 0xFFFC0000), (REG_IRQ_ENABLE, irq_enable, 0xFFFFFFFF),
               (REG_IRQ_PENDING, 0, 0xFFFC0000), (bm.REG_SWAP, 0, 0xFFFFFF00),
@@ -1032,7 +1039,7 @@ class Phase:
             self.draw_swaps()
         # Writes to an active bank are refused only until the first swap request
         refuse_end = min([s["sample"] for s in self.swaps] + [last])
-        checks = register_checks(self.regs, 1, self.irq_enable)
+        checks = register_checks(self.regs, 1, self.irq_enable, self.build)
         checks += table_read_checks(rng, block, self.tables, 60)
         for address, value, mask in checks:
             self.events.append((int(rng.integers(first, last + 1)), "R",
@@ -1322,7 +1329,7 @@ def draw_axi(rng, phase, stress, latency=None):
     return axi
 
 
-def generate(seed, out, build=None):
+def generate(seed, out, build=None, frames=2):
     rng = np.random.default_rng(seed)
     build = build or bm.Build()
     probe_kinds = [PROBES[seed % 3], PROBES[(seed + 1) % 3]]
@@ -1336,9 +1343,17 @@ def generate(seed, out, build=None):
                        foreign=2, early=3, overrange=2, gaps=1, slot_end=bool(rng.random() < 0.3),
                        desc_base=int(rng.integers(0, 251)), overrun=True, edge=number == 1,
                        phase=number)
+        # The build without options draws only what it can run, so that its
+        # CONFIG tokens come from the drawn faults alone
+        if not build.has_wave_tx:
+            options["tx_kinds"] = ["focused"]
+        options["taps"] = build.has_tap
+        options["groups"] = build.has_compound
+        if not build.has_compound:
+            options["big_group"] = options["group_storm"] = False
         phase = Phase(rng, kind, options, build, seed)
         phase.program()
-        phase.schedule(2, 1000)
+        phase.schedule(frames, 1000)
         phase.stream()
         phase.draw_gaps()
         phase.traffic(swaps=number == 0)
@@ -1374,8 +1389,12 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description="Draw a random scan and its expected lines.")
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--frames", type=int, default=2, help="frames of the walk in each phase")
+    parser.add_argument("--minimal", action="store_true",
+                        help="expect the build without compounding, tap and wave transmits")
     args = parser.parse_args(argv)
-    summary, _ = generate(args.seed, args.out)
+    build = bm.Build(False, False, False) if args.minimal else bm.Build()
+    summary, _ = generate(args.seed, args.out, build, args.frames)
     for number, phase in enumerate(summary["phases"]):
         print(f"RANDOM seed={args.seed} phase={number} probe={phase['probe']} "
               f"triggers={phase['triggers']} descriptors={phase['descriptors']} "
