@@ -205,8 +205,10 @@ pnr:
 	@test ! -s $(PNR_DIR)/failed || { echo "pnr failed:" $$(cat $(PNR_DIR)/failed); exit 1; }
 endif
 
+# The layout flow's own make is not safe for parallel jobs, so each unit
+# runs with one job
 pnr-each-%:
-	@$(MAKE) --no-print-directory pnr-unit UNIT=$* > $(PNR_DIR)/$*.log 2>&1 || echo $* >> $(PNR_DIR)/failed
+	@$(MAKE) -j1 --no-print-directory pnr-unit UNIT=$* > $(PNR_DIR)/$*.log 2>&1 || echo $* >> $(PNR_DIR)/failed
 	@echo "pnr $*: $$(grep -m1 '^result' $(PNR_DIR)/$*/summary.txt 2>/dev/null || echo 'no summary')"
 
 # The commit, the state of the tree at the start, and the wall time and peak
