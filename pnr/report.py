@@ -185,6 +185,13 @@ def summarize(unit_dir, steps_status):
 # ----------------------------------------------------------------------------
 # Rows of the results tables
 # ----------------------------------------------------------------------------
+SUMMARY_RUN = ("unit", "channels", "commit", "tree", "wall time s", "peak memory MB", "result")
+SUMMARY_FIGURES = (
+    "cells", "area um2", "utilization %", "nets", "drc", "equivalence",
+    "setup slack slow ns", "hold slack slow ns", "setup slack fast ns", "hold slack fast ns",
+)
+
+
 def read_summary(unit_dir):
     path = unit_dir / "summary.txt"
     summary = {"miss": []}
@@ -196,8 +203,14 @@ def read_summary(unit_dir):
             summary["miss"].append(value)
         else:
             summary[name] = value
+    missing = [name for name in SUMMARY_RUN if name not in summary]
+    if missing:
+        raise ReportError(f"{path}: missing sections: {', '.join(missing)}")
     if "cells" not in summary:
         raise ReportError(f"{path}: no figures, the run stopped: {'; '.join(summary['miss'])}")
+    missing = [name for name in SUMMARY_FIGURES if name not in summary]
+    if missing:
+        raise ReportError(f"{path}: missing sections: {', '.join(missing)}")
     return summary
 
 
@@ -239,8 +252,8 @@ def usage_rows(unit_dirs):
         summary = read_summary(unit_dir)
         minutes, seconds = divmod(int(summary["wall time s"]), 60)
         peak_gb = int(summary["peak memory MB"]) / 1024
-        rows.append(f"{'``' + summary['unit'] + '``':<22} {minutes:>3} min {seconds:02d} s  "
-                    f"{peak_gb:>6.1f} GB  {summary['result']}")
+        rows.append(f"{'``' + summary['unit'] + '``':<20}  {f'{minutes} min {seconds:02d} s':<12}  "
+                    f"{f'{peak_gb:.1f} GB':<11}  {summary['result']}")
     return rows
 
 
