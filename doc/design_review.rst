@@ -356,3 +356,37 @@ tests that now cover it.
        input.
      - ``top_reg_reset``, ``top_apb_after_reset``, ``top_reset_mid``,
        ``top_reset_axi_burst``, ``top_random_1`` to ``top_random_4``
+   * - B-17
+     - The line-table word leaves its SRAM macro late in the cycle and
+       passes the register file's bank select, the sequencer's decision
+       and the write of the line context in the same cycle, which misses
+       64 MHz in whole-block synthesis and in the layout of the register
+       file.
+     - Serious
+     - Word 0 of both banks is registered after the bank select and the
+       write merge, and the sequencer reads two walk entries ahead, so
+       decisions still follow one per cycle. Every word 0 write is
+       reported with its index, and the decision waits after a restart, a
+       walk-position write and a line setup are specified.
+     - ``seq`` and ``regs`` unit tests, ``formal_seq``, ``top_trig_*``,
+       ``top_storm_*``, ``rel_storm_tags``
+   * - B-18
+     - A reset of the block alone while write responses are owed: the
+       DMA takes the owed responses as responses to nothing, its
+       response count underflows, a free tag is released and no later
+       line gets a descriptor.
+     - Serious
+     - The AXI slave is reset with the block, as AXI4 requires. A
+       response that arrives with no transaction outstanding is accepted
+       and dropped.
+     - ``dma`` unit test, ``top_reset_stale_response``,
+       ``min_reset_stale_response``
+   * - B-19
+     - A line that meets DELAY and a delay-buffer cause, or a compounding
+       group that passes its slot end, was given different causes by the
+       two runners of the bit-true model, and the specification gave no
+       order.
+     - Medium
+     - The interface specification gives the order of drop causes, and
+       both runners take it from one function.
+     - ``rel_cause_order``, ``rel_slot_end``
