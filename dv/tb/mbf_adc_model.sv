@@ -86,6 +86,17 @@ module mbf_adc_model
     echoes.push_back(echo);
   endfunction
 
+  // Ends every echo, queued or playing, so that the lanes carry the base value
+  function automatic void stop_echoes();
+    echoes.delete();
+    older.delete();
+    active_valid = 1'b0;
+    if (file_handle != 0) begin
+      $fclose(file_handle);
+      file_handle = 0;
+    end
+  endfunction
+
   // Valid gaps in index order, each before the sample it names
   function automatic void add_gap(longint index, int cycles);
     gap_queue_index.push_back(index);

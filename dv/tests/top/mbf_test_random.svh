@@ -241,8 +241,11 @@ task automatic reset_under_traffic(int aim);
   @(posedge clk);
   rst_n <= 1'b0;
   repeat (RANDOM_RESET_CYCLES - 1) @(posedge clk);
+  // The echo still playing is ended as well. The expected lines of the next
+  // phase start from a zero filter mean, which holds only while the lanes
+  // stay at zero from the reset to the next phase's stream.
   u_tx.cancel();
-  u_adc.echoes.delete();
+  u_adc.stop_echoes();
   u_adc.gap_index = -1;
   @(posedge clk);
   rst_n <= 1'b1;
