@@ -27,9 +27,9 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 # ----------------------------------------------------------------------------
 # A unit synthesized or laid out alone keeps the budget of the top-level ports
 # on every port but those below, which face another unit in mbf_top. The two
-# budgets of one boundary add up to at most the period less the clock margin,
-# split as the path is timed in the whole-block synthesis. Each budget applies
-# only where the ports of its unit exist.
+# budgets of one boundary add up to at most the period less the clock margin.
+# Each block below says how its split was chosen. Each budget applies only
+# where the ports of its unit exist.
 set unit_cycle [expr {$clock_period - $clock_margin}]
 
 # Line-table word 0, registered in mbf_regs, through the sequencer's decision
