@@ -37,6 +37,9 @@ module mbf_apod_recip
   localparam int PRODUCT_W_FULL = RECIP_W + DIGIT_W * DIGITS;
   localparam int ERROR_SHIFT = 15;
   localparam int ERROR_W = 32;
+  localparam int MULTIPLIER_W = DIGITS * DIGIT_W;
+  localparam int DIGIT_PRODUCT_W = RECIP_W + DIGIT_W;
+  localparam int RUN_CYCLES = 2 * DIGITS + 5;
 
   function automatic logic [DEPTH_W-1:0] depth_floor(logic [DEPTH_W-1:0] depth);
     return (depth < DEPTH_FLOOR) ? DEPTH_FLOOR : depth;
@@ -160,55 +163,73 @@ module mbf_apod_recip
   // --------------------------------------------------------------------------
   // Running line: one Newton step per zone, y' = y (2 - r y)
   // --------------------------------------------------------------------------
-  typedef enum logic [1:0] {
+  // Each product is formed a digit per cycle from the top digit down. The
+  // 28x8 digit product is registered and added in the next cycle to the
+  // accumulator shifted by one digit, so a step takes 13 cycles from i_take.
+  typedef enum logic [2:0] {
     RUN_IDLE,
     RUN_PRODUCT,
+    RUN_PRODUCT_SUM,
     RUN_ERROR,
-    RUN_CORRECT
+    RUN_CORRECT,
+    RUN_CORRECT_SUM,
+    RUN_RESULT
   } run_state_e;
 
-  run_state_e                      run_state_r;
-  logic       [  DEPTH_STEP_W-1:0] run_step_r;
-  logic       [       DEPTH_W-1:0] run_depth_r;
-  logic       [       RECIP_W-1:0] run_recip_r;
-  logic                            run_valid_r;
-  logic       [$clog2(DIGITS)-1:0] digit_count_r;
-  logic       [DIGITS*DIGIT_W-1:0] multiplier_r;
-  logic       [PRODUCT_W_FULL-1:0] accumulator_r;
-  logic       [PRODUCT_W_FULL-1:0] partial;
-  logic       [       DEPTH_W-1:0] next_depth;
-  logic       [       ERROR_W-1:0] correction;
-
-  assign partial = PRODUCT_W_FULL'(run_recip_r * multiplier_r[DIGIT_W-1:0])
-                << (DIGIT_W * digit_count_r);
-  assign next_depth = run_depth_r + (DEPTH_W'(run_step_r) << ZONE_SHIFT);
+  run_state_e                       run_state_r;
+  logic       [   DEPTH_STEP_W-1:0] run_step_r;
+  logic       [        DEPTH_W-1:0] run_depth_r;
+  logic       [        RECIP_W-1:0] run_recip_r;
+  logic       [        RECIP_W-1:0] run_copy_r;
+  logic                             run_valid_r;
+  logic       [ $clog2(DIGITS)-1:0] digit_count_r;
+  logic       [   MULTIPLIER_W-1:0] multiplier_r;
+  logic       [DIGIT_PRODUCT_W-1:0] product_r;
+  logic                             product_valid_r;
+  logic       [ PRODUCT_W_FULL-1:0] accumulator_r;
+  logic       [        ERROR_W-1:0] correction;
+  logic       [        RECIP_W-1:0] result;
 
   // r y is near 2^45, so 2^46 - r y carries the correction with 30 fraction bits
   assign correction = ERROR_W'((((PRODUCT_W_FULL + 1)'(1) << 46)
                     - (PRODUCT_W_FULL + 1)'(accumulator_r)) >> ERROR_SHIFT);
+  assign result = RECIP_W'(accumulator_r >> (46 - ERROR_SHIFT - 1));
 
+  // run_depth_r holds the depth of the zone that the next step is for, so
+  // i_take loads the multiplier without an adder in its path.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      run_state_r   <= RUN_IDLE;
-      run_step_r    <= '0;
-      run_depth_r   <= '0;
-      run_recip_r   <= '0;
-      run_valid_r   <= 1'b0;
-      digit_count_r <= '0;
-      multiplier_r  <= '0;
-      accumulator_r <= '0;
+      run_state_r     <= RUN_IDLE;
+      run_step_r      <= '0;
+      run_depth_r     <= '0;
+      run_recip_r     <= '0;
+      run_copy_r      <= '0;
+      run_valid_r     <= 1'b0;
+      digit_count_r   <= '0;
+      multiplier_r    <= '0;
+      product_r       <= '0;
+      product_valid_r <= 1'b0;
+      accumulator_r   <= '0;
     end else if (i_switch) begin
-      run_state_r <= RUN_IDLE;
-      run_step_r  <= seed_step_r;
-      run_depth_r <= seed_depth_r - zone_depth_step;
-      run_recip_r <= seed_r[SEEDS-1];
-      run_valid_r <= 1'b1;
+      run_state_r     <= RUN_IDLE;
+      run_step_r      <= seed_step_r;
+      run_depth_r     <= seed_depth_r;
+      run_recip_r     <= seed_r[SEEDS-1];
+      run_copy_r      <= seed_r[SEEDS-1];
+      run_valid_r     <= 1'b1;
+      product_valid_r <= 1'b0;
     end else begin
+      // Digit product into the accumulator
+      product_valid_r <= run_state_r == RUN_PRODUCT || run_state_r == RUN_CORRECT;
+      if (product_valid_r) begin
+        accumulator_r <= (accumulator_r << DIGIT_W) + PRODUCT_W_FULL'(product_r);
+      end
+
       case (run_state_r)
         RUN_IDLE: begin
           if (i_take) begin
-            run_depth_r   <= next_depth;
-            multiplier_r  <= (DIGITS * DIGIT_W)'(depth_floor(next_depth));
+            run_depth_r   <= run_depth_r + (DEPTH_W'(run_step_r) << ZONE_SHIFT);
+            multiplier_r  <= MULTIPLIER_W'(depth_floor(run_depth_r));
             accumulator_r <= '0;
             digit_count_r <= '0;
             run_valid_r   <= 1'b0;
@@ -216,13 +237,17 @@ module mbf_apod_recip
           end
         end
 
-        RUN_PRODUCT: begin
+        RUN_PRODUCT, RUN_CORRECT: begin
+          product_r     <= run_recip_r * multiplier_r[MULTIPLIER_W-1-:DIGIT_W];
+          multiplier_r  <= multiplier_r << DIGIT_W;
           digit_count_r <= digit_count_r + 1'b1;
-          multiplier_r  <= multiplier_r >> DIGIT_W;
-          accumulator_r <= accumulator_r + partial;
           if (&digit_count_r) begin
-            run_state_r <= RUN_ERROR;
+            run_state_r <= (run_state_r == RUN_PRODUCT) ? RUN_PRODUCT_SUM : RUN_CORRECT_SUM;
           end
+        end
+
+        RUN_PRODUCT_SUM: begin
+          run_state_r <= RUN_ERROR;
         end
 
         RUN_ERROR: begin
@@ -231,22 +256,23 @@ module mbf_apod_recip
           run_state_r   <= RUN_CORRECT;
         end
 
+        RUN_CORRECT_SUM: begin
+          run_state_r <= RUN_RESULT;
+        end
+
         default: begin
-          digit_count_r <= digit_count_r + 1'b1;
-          multiplier_r  <= multiplier_r >> DIGIT_W;
-          accumulator_r <= accumulator_r + partial;
-          if (&digit_count_r) begin
-            run_recip_r <= RECIP_W'((accumulator_r + partial) >> (46 - ERROR_SHIFT - 1));
-            run_valid_r <= 1'b1;
-            run_state_r <= RUN_IDLE;
-          end
+          run_recip_r <= result;
+          run_copy_r  <= result;
+          run_valid_r <= 1'b1;
+          run_state_r <= RUN_IDLE;
         end
       endcase
     end
   end
 
+  // The copy drives the far logic, so that run_recip_r stays near its multiplier
   assign o_run_valid = run_valid_r;
-  assign o_run       = run_recip_r;
+  assign o_run       = run_copy_r;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -254,6 +280,19 @@ module mbf_apod_recip
 `ifndef SYNTHESIS
   a_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> run_valid_r);
+
+  // The next take can come 15 cycles after i_take, on the first zone of a line
+  a_run_cycles :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> ##[1:RUN_CYCLES] run_valid_r);
+
+  a_run_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      run_valid_r |-> run_copy_r == run_recip_r);
+
+  a_product_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      run_state_r == RUN_IDLE || run_state_r == RUN_ERROR || run_state_r == RUN_RESULT
+      |-> !product_valid_r);
 `endif
 
 endmodule
