@@ -803,6 +803,11 @@ issues eight slots of 32 pairs and lands 4 cycles after its last slot, within
 12 cycles of the zone start, so a zone never waits at one output sample per
 cycle.
 
+The Newton step of zone z+3 starts with the job of zone z+2. It takes 13
+cycles, four for the digits of each product and one each for the start, the
+last sum of each product, the error term and the result. The next job can
+start 15 cycles after it at the earliest, on the first zone of a line.
+
 The setup broadcast fills the shadow gate store 3 cycles after each element
 and the shadow bound store 11 cycles after it, and computes the three seed
 reciprocals, which are ready 44 cycles after ``i_setup_entry_valid``. A slot

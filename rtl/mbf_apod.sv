@@ -97,14 +97,21 @@ module mbf_apod
   // --------------------------------------------------------------------------
   // Shadow line settings
   // --------------------------------------------------------------------------
-  logic                         shadow_pending_r;
-  line_tag_t                    shadow_tag_r;
-  logic                         shadow_bank_r;
-  logic                         shadow_tap_r;
-  logic        [    FNUM_W-1:0] shadow_fnum_r;
-  logic        [    BEAM_W-1:0] shadow_beams_r;
-  logic signed [DIR_KEEP_W-1:0] dir_x_r          [NUM_BEAMS];
-  logic signed [DIR_KEEP_W-1:0] dir_z_r          [NUM_BEAMS];
+  // The fields of the entry that the line constants and the acceptance cutoff
+  // read are registered here, since the entry comes from the delay engine and
+  // feeds multipliers of every beam.
+  logic                            shadow_pending_r;
+  line_tag_t                       shadow_tag_r;
+  logic                            shadow_bank_r;
+  logic                            shadow_tap_r;
+  logic         [      FNUM_W-1:0] shadow_fnum_r;
+  logic         [      BEAM_W-1:0] shadow_beams_r;
+  logic signed  [  DIR_KEEP_W-1:0] dir_x_r           [NUM_BEAMS];
+  logic signed  [  DIR_KEEP_W-1:0] dir_z_r           [NUM_BEAMS];
+  depth_index_t                    setup_start_r;
+  logic         [DEPTH_STEP_W-1:0] setup_step_r;
+  logic         [    CUTOFF_W-1:0] setup_cos_r;
+  direction_t   [   NUM_BEAMS-1:0] setup_direction_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -118,7 +125,20 @@ module mbf_apod
         dir_x_r[b] <= '0;
         dir_z_r[b] <= '0;
       end
+      setup_start_r     <= '0;
+      setup_step_r      <= '0;
+      setup_cos_r       <= '0;
+      setup_direction_r <= '0;
     end else begin
+      if (i_setup_entry_valid) begin
+        setup_start_r <= i_setup_entry.start_sample;
+        setup_step_r  <= i_setup_entry.depth_step;
+        setup_cos_r   <= i_setup_entry.accept_cos;
+        for (int b = 0; b < NUM_BEAMS; b++) begin
+          setup_direction_r[b] <= i_setup_entry.beam[b].direction;
+        end
+      end
+
       if (i_setup_entry_valid) begin
         shadow_pending_r <= 1'b1;
         shadow_tag_r     <= i_setup_tag;
@@ -265,19 +285,18 @@ module mbf_apod
   // --------------------------------------------------------------------------
   // Acceptance cutoff: accepted zone interval of every pair
   // --------------------------------------------------------------------------
-  logic                                                        line_ready;
-  logic       [       SIN_W-1:0]                               line_sin;
-  logic       [   NUM_BEAMS-1:0][   OFFSET_W-1:0]              line_offset_x;
-  logic       [   NUM_BEAMS-1:0][   OFFSET_W-1:0]              line_offset_z;
-  logic       [   NUM_BEAMS-1:0][     STEP_W-1:0]              line_step_x;
-  logic       [   NUM_BEAMS-1:0][     STEP_W-1:0]              line_step_z;
-  direction_t [   NUM_BEAMS-1:0]                               line_direction;
-  logic       [   NUM_BEAMS-1:0][DIFF_KEEP_W-1:0]              diff_x;
-  logic       [   NUM_BEAMS-1:0][DIFF_KEEP_W-1:0]              diff_z;
-  logic                                                        bound_valid;
-  logic       [   CHANNEL_W-1:0]                               bound_channel;
-  logic       [BOUND_WORD_W-1:0]                               bound_word;
-  logic       [       LANES-1:0][  NUM_BEAMS-1:0][BOUND_W-1:0] bound_read;
+  logic                                                  line_ready;
+  logic [       SIN_W-1:0]                               line_sin;
+  logic [   NUM_BEAMS-1:0][   OFFSET_W-1:0]              line_offset_x;
+  logic [   NUM_BEAMS-1:0][   OFFSET_W-1:0]              line_offset_z;
+  logic [   NUM_BEAMS-1:0][     STEP_W-1:0]              line_step_x;
+  logic [   NUM_BEAMS-1:0][     STEP_W-1:0]              line_step_z;
+  logic [   NUM_BEAMS-1:0][DIFF_KEEP_W-1:0]              diff_x;
+  logic [   NUM_BEAMS-1:0][DIFF_KEEP_W-1:0]              diff_z;
+  logic                                                  bound_valid;
+  logic [   CHANNEL_W-1:0]                               bound_channel;
+  logic [BOUND_WORD_W-1:0]                               bound_word;
+  logic [       LANES-1:0][  NUM_BEAMS-1:0][BOUND_W-1:0] bound_read;
 
   mbf_apod_line #(
       .SIN_W   (SIN_W),
@@ -287,10 +306,10 @@ module mbf_apod
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_setup    (i_setup_entry_valid),
-      .i_start    (i_setup_entry.start_sample),
-      .i_step     (i_setup_entry.depth_step),
-      .i_cos      (i_setup_entry.accept_cos),
-      .i_direction(line_direction),
+      .i_start    (setup_start_r),
+      .i_step     (setup_step_r),
+      .i_cos      (setup_cos_r),
+      .i_direction(setup_direction_r),
       .o_ready    (line_ready),
       .o_sin      (line_sin),
       .o_offset_x (line_offset_x),
@@ -301,7 +320,6 @@ module mbf_apod
 
   always_comb begin
     for (int b = 0; b < NUM_BEAMS; b++) begin
-      line_direction[b] = i_setup_entry.beam[b].direction;
       diff_x[b] = geo1_dx_r[b];
       diff_z[b] = geo1_dz_r[b];
     end
@@ -316,7 +334,7 @@ module mbf_apod
   ) u_accept (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_cos       (i_setup_entry.accept_cos),
+      .i_cos       (setup_cos_r),
       .i_sin       (line_sin),
       .i_offset_x  (line_offset_x),
       .i_offset_z  (line_offset_z),
@@ -540,6 +558,15 @@ module mbf_apod
   // --------------------------------------------------------------------------
   // Evaluation pipeline
   // --------------------------------------------------------------------------
+  // The window table is registered at the edge of the unit ahead of the 32
+  // lane multiplexers. A bank is never written while a line uses it, so the
+  // cycle of delay is never seen in a weight.
+  apod_weight_t [1:0][APOD_ENTRIES-1:0] apod_table_r;
+
+  always_ff @(posedge i_clk) begin
+    apod_table_r <= i_apod_table;
+  end
+
   mbf_apod_eval #(
       .LANES  (LANES),
       .GATE_W (GATE_W),
@@ -549,7 +576,7 @@ module mbf_apod
   ) u_eval (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_apod_table(i_apod_table),
+      .i_apod_table(apod_table_r),
       .i_issue     (issue),
       .i_tag       (issue_tag),
       .i_bank      (issue_bank),

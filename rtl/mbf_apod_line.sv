@@ -12,7 +12,7 @@ module mbf_apod_line
     input  logic                                          i_clk,
     input  logic                                          i_rst_n,
     input  logic                                          i_setup,
-    // Held from i_setup until the next setup
+    // Valid from the cycle after i_setup until the next setup
     input  depth_index_t                                  i_start,
     input  logic         [DEPTH_STEP_W-1:0]               i_step,
     input  logic         [    CUTOFF_W-1:0]               i_cos,
