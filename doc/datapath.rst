@@ -27,22 +27,27 @@ which the delay buffer writes into its rings.
 2.1 Pipeline
 ------------
 
-The unit is a three-stage pipeline that advances on every valid ADC sample.
-A sample presented with ``i_adc_valid`` in cycle t leaves with ``o_valid`` in
-cycle t + 3, whatever the pattern of valid cycles. The stages are listed
-below.
+The unit is a four-stage pipeline. A sample presented with ``i_adc_valid``
+in cycle t leaves with ``o_valid`` in cycle t + 4, whatever the pattern of
+valid cycles. The stages are listed below.
 
 =====  ==============================================================
 Stage  Operation
 =====  ==============================================================
 1      Input register of the 64 lanes, overrange flags and the index
-2      Lane map: channel c takes lane ``i_lane_map[c]``
-3      High-pass filter, dead-channel mask, output register
+2      Lane map within each group of eight lanes: channel c takes lane
+       ``i_lane_map[c][2:0]`` of every group
+3      Lane map across the eight groups: channel c takes group
+       ``i_lane_map[c][5:3]``
+4      High-pass filter, dead-channel mask, output register
 =====  ==============================================================
 
 ``o_index`` is the value of ``o_sample_count`` in the cycle the sample was
 at the ports. The lane map is a full crossbar, so several channels may take
-the same lane.
+the same lane. It is split over two stages to keep the wires from every lane
+to every channel within one cycle each. A build with fewer channels splits
+the lane number in the same way, with the low half of its bits selecting
+within a group.
 
 2.2 High-pass filter
 --------------------

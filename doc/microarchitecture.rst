@@ -215,8 +215,10 @@ The tap delay is 46 cycles with compounding and 42 without.
 -------------
 
 The conditioning unit owns the sample counter and the gap counter that the
-rest of the block uses. Both are reset to 0 and wrap. Their behavior is
-given in the table below.
+rest of the block uses. Both are reset to 0 and wrap. The outputs are driven
+by copies of the two counters that load the same next value, so they equal
+the counters in every cycle while each counter's own loop stays short. Their
+behavior is given in the table below.
 
 ==================  ==========================================================
 Output              Behavior
@@ -234,13 +236,17 @@ o_gap_count         Number of gaps since reset, 8 bits. A gap is a run of one
 3.2 Sample stream
 -----------------
 
-``o_valid`` follows ``i_adc_valid`` by exactly three cycles, with
+``o_valid`` follows ``i_adc_valid`` by exactly four cycles, with
 ``o_index`` equal to ``o_sample_count`` of the input cycle and
 ``o_samples[c]`` in channel order. Consecutive output samples therefore carry
-consecutive indices. ``i_hp_bypass``, ``i_hp_shift``, ``i_lane_map`` and
-``i_dead_channels`` are static and may change only while the block is
-disabled. A change while samples flow takes effect from stage 2 or 3 of the
-pipeline on the sample in flight.
+consecutive indices. The trigger timestamp and the gap count that the
+sequencer takes are those of the cycle of the trigger, so a sample keeps its
+index relative to every timestamp, and the extra cycle shows only as latency
+at the ports of the block. ``i_hp_bypass``, ``i_hp_shift``, ``i_lane_map``
+and ``i_dead_channels`` are static and may change only while the block is
+disabled. They are registered in the unit before use, and a change while
+samples flow takes effect from stage 2, 3 or 4 of the pipeline on the sample
+in flight.
 
 4. Channel delay buffer
 =======================

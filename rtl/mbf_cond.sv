@@ -32,34 +32,56 @@ module mbf_cond
   localparam int HP_ACC_W = ADC_W + HP_FRAC;
   localparam int HP_DIFF_W = HP_ACC_W + 1;
 
+  // The lane map is split into a selection within a group of lanes and a
+  // selection of the group, each a cycle of its own.
+  localparam int LANE_SELECT_W = CHANNEL_W / 2;
+  localparam int GROUP_SELECT_W = CHANNEL_W - LANE_SELECT_W;
+  localparam int GROUP_LANES = 2 ** LANE_SELECT_W;
+  localparam int LANE_GROUPS = 2 ** GROUP_SELECT_W;
+  localparam int LANE_SLOTS = GROUP_LANES * LANE_GROUPS;
+
   typedef logic signed [HP_ACC_W-1:0] hp_acc_t;
   typedef logic signed [HP_DIFF_W-1:0] hp_diff_t;
+
+  typedef struct packed {
+    logic        overrange;
+    adc_sample_t data;
+  } lane_sample_t;
 
   // ==========================================================================
   // Time base
   // ==========================================================================
+  // The counters keep their loops local. The sequencer, the register file and
+  // the delay buffer read copies that load the same next value, so the copies
+  // equal the counters in every cycle and must not be merged with them.
   timestamp_t                   count_r;
   logic       [GAP_COUNT_W-1:0] gap_count_r;
   logic                         last_valid_r;
+  (* keep *) timestamp_t                   count_copy_r;
+  (* keep *) logic       [GAP_COUNT_W-1:0] gap_count_copy_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      count_r      <= '0;
-      gap_count_r  <= '0;
-      last_valid_r <= 1'b0;
+      count_r          <= '0;
+      count_copy_r     <= '0;
+      gap_count_r      <= '0;
+      gap_count_copy_r <= '0;
+      last_valid_r     <= 1'b0;
     end else begin
       if (i_adc_valid) begin
-        count_r <= count_r + 1'b1;
+        count_r      <= count_r + 1'b1;
+        count_copy_r <= count_r + 1'b1;
       end
       if (!i_adc_valid && last_valid_r) begin
-        gap_count_r <= gap_count_r + 1'b1;
+        gap_count_r      <= gap_count_r + 1'b1;
+        gap_count_copy_r <= gap_count_r + 1'b1;
       end
       last_valid_r <= i_adc_valid;
     end
   end
 
-  assign o_sample_count = count_r;
-  assign o_gap_count    = gap_count_r;
+  assign o_sample_count = count_copy_r;
+  assign o_gap_count    = gap_count_copy_r;
 
   // ==========================================================================
   // Input register
@@ -86,7 +108,62 @@ module mbf_cond
   end
 
   // ==========================================================================
-  // Lane map
+  // Lane map select
+  // ==========================================================================
+  // Every channel and group takes its own copy of the lane select, so that
+  // each copy drives one group multiplexer. The copies of a channel are
+  // equal and must not be merged.
+  (* keep *) logic [NUM_CHANNELS-1:0][LANE_GROUPS-1:0][LANE_SELECT_W-1:0] lane_select_r;
+  logic [NUM_CHANNELS-1:0][GROUP_SELECT_W-1:0] group_select_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int g = 0; g < LANE_GROUPS; g++) begin
+        lane_select_r[c][g] <= i_lane_map[c][LANE_SELECT_W-1:0];
+      end
+      group_select_r[c] <= i_lane_map[c][CHANNEL_W-1:LANE_SELECT_W];
+    end
+  end
+
+  // ==========================================================================
+  // Lane map, selection within each group
+  // ==========================================================================
+  // Slots past the last lane exist only for a channel count that is not a
+  // power of two, and read as zero.
+  lane_sample_t [LANE_SLOTS-1:0] lane_slot;
+
+  always_comb begin
+    lane_slot = '0;
+    for (int l = 0; l < NUM_CHANNELS; l++) begin
+      lane_slot[l] = '{overrange: in_overrange_r[l], data: in_data_r[l]};
+    end
+  end
+
+  logic                                             group_valid_r;
+  timestamp_t                                       group_index_r;
+  lane_sample_t [NUM_CHANNELS-1:0][LANE_GROUPS-1:0] group_sample_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_valid_r <= 1'b0;
+    end else begin
+      group_valid_r <= in_valid_r;
+    end
+  end
+
+  // The stages of the lane map load in every cycle. Their contents matter
+  // only where the valid beside them is high.
+  always_ff @(posedge i_clk) begin
+    group_index_r <= in_index_r;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int g = 0; g < LANE_GROUPS; g++) begin
+        group_sample_r[c][g] <= lane_slot[g*GROUP_LANES+int'(lane_select_r[c][g])];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Lane map, selection of the group
   // ==========================================================================
   logic                           map_valid_r;
   timestamp_t                     map_index_r;
@@ -97,17 +174,15 @@ module mbf_cond
     if (!i_rst_n) begin
       map_valid_r <= 1'b0;
     end else begin
-      map_valid_r <= in_valid_r;
+      map_valid_r <= group_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (in_valid_r) begin
-      map_index_r <= in_index_r;
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        map_data_r[c]      <= in_data_r[i_lane_map[c]];
-        map_overrange_r[c] <= in_overrange_r[i_lane_map[c]];
-      end
+    map_index_r <= group_index_r;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      map_data_r[c]      <= group_sample_r[c][group_select_r[c]].data;
+      map_overrange_r[c] <= group_sample_r[c][group_select_r[c]].overrange;
     end
   end
 
@@ -115,11 +190,11 @@ module mbf_cond
   // Settings copies
   // ==========================================================================
   // Each channel takes its own registered copy of the static settings to keep
-  // the fanout of the shift and select lines small. The copies are equal, so
-  // synthesis must be told not to merge them.
-  logic [NUM_CHANNELS-1:0][3:0] shift_r;
-  logic [NUM_CHANNELS-1:0]      bypass_r;
-  logic [NUM_CHANNELS-1:0]      dead_r;
+  // the fanout of the shift and select lines small. The copies are equal and
+  // must not be merged.
+  (* keep *) logic [NUM_CHANNELS-1:0][3:0] shift_r;
+  (* keep *) logic [NUM_CHANNELS-1:0]      bypass_r;
+  logic            [NUM_CHANNELS-1:0]      dead_r;
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -128,7 +203,6 @@ module mbf_cond
       dead_r[c]   <= i_dead_channels[c];
     end
   end
-
   // ==========================================================================
   // High-pass
   // ==========================================================================
@@ -224,6 +298,20 @@ module mbf_cond
     assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid_r && $past(
         dead_r[c]
     ) |-> out_samples_r[c] == '0);
+
+    // Both levels of the lane map give the lane of a one-level crossbar
+    logic         [2:0][CHANNEL_W-1:0] lane_history_r;
+    lane_sample_t [1:0]                direct_lane_r;
+
+    always_ff @(posedge i_clk) begin
+      lane_history_r <= {lane_history_r[1:0], i_lane_map[c]};
+      direct_lane_r  <= {direct_lane_r[0], lane_slot[i_lane_map[c]]};
+    end
+
+    a_lane_map :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        map_valid_r && (lane_history_r[1] == lane_history_r[2])
+        |-> {map_overrange_r[c], map_data_r[c]} == direct_lane_r[1]);
   end
 
   timestamp_t expected_index_r;
@@ -245,6 +333,21 @@ module mbf_cond
   a_count_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $past(i_rst_n) |-> count_r == $past(count_r) + timestamp_t'($past(i_adc_valid)));
+
+  // The copies that leave the unit equal the counters
+  a_count_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (count_copy_r == count_r) && (gap_count_copy_r == gap_count_r));
+
+  // A sample leaves four cycles after the port with the count of its own cycle
+  a_sample_align :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_valid_r |-> $past(i_adc_valid, 4) && (out_index_r == $past(count_r, 4)));
+
+  a_valid_align :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && $past(i_rst_n, 2) |-> (map_valid_r == $past(in_valid_r, 2))
+      && (!map_valid_r || (map_index_r == $past(in_index_r, 2))));
 `endif
 
 endmodule

@@ -9,7 +9,7 @@ module tb_cond;
   // Settings
   // ==========================================================================
   localparam int CYCLE_LIMIT = 200000;
-  localparam int LATENCY = 3;
+  localparam int LATENCY = 4;
   localparam int HP_FRAC = 16;
 
   // ==========================================================================
