@@ -35,10 +35,10 @@ valid cycles. The stages are listed below.
 Stage  Operation
 =====  ==============================================================
 1      Input register of the 64 lanes, overrange flags and the index
-2      Lane map within each group of eight lanes: channel c takes lane
-       ``i_lane_map[c][2:0]`` of every group
-3      Lane map across the eight groups: channel c takes group
-       ``i_lane_map[c][5:3]``
+2      Lane map within the groups of eight lanes: for channel c, every
+       group gives its lane ``i_lane_map[c][2:0]``
+3      Lane map across the eight groups: channel c takes the lane of
+       group ``i_lane_map[c][5:3]``
 4      High-pass filter, dead-channel mask, output register
 =====  ==============================================================
 
@@ -46,8 +46,8 @@ Stage  Operation
 at the ports. The lane map is a full crossbar, so several channels may take
 the same lane. It is split over two stages to keep the wires from every lane
 to every channel within one cycle each. A build with fewer channels splits
-the lane number in the same way, with the low half of its bits selecting
-within a group.
+the lane number in the same way, with the low half of its bits (rounded down)
+selecting within a group.
 
 2.2 High-pass filter
 --------------------

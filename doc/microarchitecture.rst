@@ -239,9 +239,9 @@ o_gap_count         Number of gaps since reset, 8 bits. A gap is a run of one
 ``o_valid`` follows ``i_adc_valid`` by exactly four cycles, with
 ``o_index`` equal to ``o_sample_count`` of the input cycle and
 ``o_samples[c]`` in channel order. Consecutive output samples therefore carry
-consecutive indices. The trigger timestamp and the gap count that the
-sequencer takes are those of the cycle of the trigger, so a sample keeps its
-index relative to every timestamp, and the extra cycle shows only as latency
+consecutive indices. The sequencer stamps a trigger with ``o_sample_count``
+and ``o_gap_count`` of the trigger's own cycle, so the depth of the pipeline
+never moves a sample's index against a timestamp and shows only as latency
 at the ports of the block. ``i_hp_bypass``, ``i_hp_shift``, ``i_lane_map``
 and ``i_dead_channels`` are static and may change only while the block is
 disabled. They are registered in the unit before use, and a change while
