@@ -7,13 +7,13 @@
 # ----------------------------------------------------------------------------
 # Names and values: top, list, out, sdc, lef, libs (a list) and threads, and
 # optionally defines (a list of NAME=VALUE) and stages (a folder for
-# equivalence checking), and keep (a list of modules that stay apart, with the
-# names and ports of the RTL). Parameters of the top come from the -G lines of
-# the file list.
+# equivalence checking), keep (a list of modules that stay apart, with the
+# names and ports of the RTL) and boxes (a list of modules read as black
+# boxes). Parameters of the top come from the -G lines of the file list.
 if {[llength $argv] % 2 != 0} {
   error "synth.tcl takes pairs of name and value, got: $argv"
 }
-set option [dict create threads 1 defines {} stages {} keep {}]
+set option [dict create threads 1 defines {} stages {} keep {} boxes {}]
 foreach {name value} $argv {
   dict set option $name $value
 }
@@ -92,6 +92,9 @@ foreach define [dict get $option defines] {
 }
 foreach parameter $parameters {
   lappend read_options -parameter $parameter
+}
+foreach module [dict get $option boxes] {
+  lappend read_options -blackbox $module
 }
 read_rtl {*}$read_options {*}$sources
 if {[dict get $option keep] ne ""} {
