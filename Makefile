@@ -226,13 +226,13 @@ pnr-unit:
 	  $(PNR_REPORT) $(PNR_DIR)/$(UNIT) --steps-status $$?
 
 pnr-steps:
-	$(call PNR_SYNTH,$(UNIT),$(CHANNELS))
-	$(call PNR_FLOW,$(UNIT))
-	$(call PNR_EQUIV,$(UNIT),$(CHANNELS))
+	$(call PNR_SYNTH,$(UNIT),$(CHANNELS),$(PNR_KEEP_$(UNIT)))
+	$(call PNR_FLOW,$(UNIT),$(PNR_KEEP_$(UNIT)))
+	$(call PNR_EQUIV,$(UNIT),$(CHANNELS),$(PNR_KEEP_$(UNIT)))
 
 equiv:
 	@test -n "$(UNIT)" || { echo "equiv needs UNIT=<module>"; exit 1; }
-	$(call PNR_EQUIV,$(UNIT),$$(cat $(PNR_DIR)/$(UNIT)/channels))
+	$(call PNR_EQUIV,$(UNIT),$$(cat $(PNR_DIR)/$(UNIT)/channels),$(PNR_KEEP_$(UNIT)))
 	$(PNR_REPORT) $(PNR_DIR)/$(UNIT)
 
 # ----------------------------------------------------------------------------

@@ -12,6 +12,10 @@ export PLATFORM           = ihp-sg13g2
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE            = $(PNR_HOME)/syn/mbf.sdc
 
+# A unit with kept modules (PNR_KEEP, from units.mk) is linked with its
+# hierarchy, so that the final netlist still holds those modules
+export OPENROAD_HIERARCHICAL = $(if $(PNR_KEEP),1,0)
+
 # ----------------------------------------------------------------------------
 # Corners and libraries
 # ----------------------------------------------------------------------------

@@ -86,7 +86,27 @@ def read_equivalence(folder):
     if not re.fullmatch(r"\d+", text):
         raise ReportError(f"{path}: unparsed line: {text}")
     code = int(text)
-    return code, EQUIVALENCE.get(code, f"exit {code}")
+    return code, EQUIVALENCE.get(code, f"exit {code}"), read_parts(folder, code)
+
+
+def read_parts(folder, code):
+    """Result of each part of a unit proved in parts, which must agree with the
+    code of the unit: the first part that did not pass sets it."""
+    path = folder / "jobs.txt"
+    if not path.exists():
+        return []
+    parts = []
+    for number, line in enumerate(read_text(path).splitlines(), 1):
+        match = re.fullmatch(r"(\w+) (\d+)", line.strip())
+        if not match:
+            raise ReportError(f"{path}:{number}: unparsed line: {line}")
+        parts.append((match[1], int(match[2])))
+    if not parts:
+        raise ReportError(f"{path}: missing sections: parts")
+    first = next((part_code for _, part_code in parts if part_code != 0), 0)
+    if first != code:
+        raise ReportError(f"{path}: the parts give exit {first}, the unit exit {code}")
+    return [(name, EQUIVALENCE.get(part_code, f"exit {part_code}")) for name, part_code in parts]
 
 
 def read_run(unit_dir):
@@ -144,7 +164,7 @@ def summarize(unit_dir, steps_status):
         if steps_status != 0:
             raise ReportError(f"synthesis, layout or equivalence stopped with exit {steps_status}")
         signoff = read_signoff(unit_dir / "reports" / "ihp-sg13g2" / unit / "base" / "6_signoff.rpt")
-        equiv_code, equiv_text = read_equivalence(unit_dir / "equiv")
+        equiv_code, equiv_text, equiv_parts = read_equivalence(unit_dir / "equiv")
     except ReportError as error:
         print(f"{unit}: {error}", file=sys.stderr)
         lines.append(f"{key('result')} fail")
@@ -164,6 +184,7 @@ def summarize(unit_dir, steps_status):
     lines.append(f"{key('nets')} {signoff['nets']} ({signoff['unrouted']} unrouted)")
     lines.append(f"{key('drc')} {signoff['drc']}")
     lines.append(f"{key('equivalence')} {equiv_text}")
+    lines += [f"{key('equivalence part')} {name} {text}" for name, text in equiv_parts]
 
     if signoff["unrouted"] != 0 or signoff["routed"] != "yes":
         misses.append(f"{signoff['unrouted']} nets unrouted")
@@ -199,8 +220,8 @@ def read_summary(unit_dir):
         name, value = line[:KEY_WIDTH].strip(), line[KEY_WIDTH:].strip()
         if not name or not value:
             raise ReportError(f"{path}:{number}: unparsed line: {line}")
-        if name == "miss":
-            summary["miss"].append(value)
+        if name in ("miss", "equivalence part"):
+            summary.setdefault(name, []).append(value)
         else:
             summary[name] = value
     missing = [name for name in SUMMARY_RUN if name not in summary]

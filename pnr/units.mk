@@ -13,3 +13,10 @@ PNR_CHANNELS_mbf_dbuf  = 8
 PNR_CHANNELS_mbf_rot   = 2
 PNR_CHANNELS_mbf_delay = 4
 PNR_CHANNELS_mbf_apod  = 16
+
+# Modules kept apart through synthesis and layout. The routed netlist of such
+# a unit is proved in parts: each kept module once, from its own definition,
+# and the rest of the unit with the kept modules as black boxes whose pins
+# are compared. The lanes of mbf_rot hold the multipliers and CORDIC stages
+# on which the proof of the flat unit ran out of time.
+PNR_KEEP_mbf_rot       = mbf_rot_lane
