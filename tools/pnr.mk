@@ -24,8 +24,8 @@ PNR_EQUIV_LIB_LIST = $(subst $(pnr_space),$(pnr_comma)$(pnr_space),$(strip $(for
 # guide equivalence checking, into build/pnr/unit/synth. A kept module is
 # synthesized alone into synth/module, and the unit with the kept modules as
 # black boxes, so that the stages of each run lead to its own part of the
-# netlist. The stages of one run with the modules kept are written flat, and
-# the proof of the unit with boxes did not end with them.
+# netlist. One run with the modules kept writes its stages flat, which the
+# proof of the unit with boxes cannot use.
 PNR_SYNTH_RUN     = { $(SYNTH_RUN) top $(1) out $(2) defines MBF_NUM_CHANNELS=$(3)         \
                         stages $(2)/stages $(if $(4),boxes "$(4)")                         \
                         > $(2)/synth.log 2>&1 ||                                           \
