@@ -284,8 +284,8 @@ to 57), and otherwise through a 256-entry two-port RAM of three 256x32
 macros, written only on valid beats.
 
 In ``mbf_top`` the latency is the sum of the rotation, summation, beam filter
-and compounding latencies (16 + 3 + 23 + 4), which is 46 cycles with
-compounding and 42 without. Both fit in flops.
+and compounding latencies (17 + 3 + 23 + 4), which is 47 cycles with
+compounding and 43 without. Both fit in flops.
 
 4. Focusing delay engine
 ========================
@@ -925,11 +925,17 @@ in those units. Tokens advance neither F nor theta.
 6.2.1 Operands
 ~~~~~~~~~~~~~~
 
-On every ``i_advance`` the unit registers the F0 fraction f (``frac_t``,
-signed 7 bits, 1/32 sample), the weight a (12 bits unsigned) and, per beam,
-omega and theta of the presented sample (stage F1). A token beat registers
-a = 0. The delay buffer presents the sample x (``ring_sample_t.value``,
-15 bits signed) at F1. The overrange bit is not used here.
+The unit registers the F0 fraction f (``frac_t``, signed 7 bits, 1/32
+sample) and the weight a (12 bits unsigned) in every cycle, and, per beam,
+omega and theta of the presented sample on ``i_advance`` (stage F1). A token
+beat registers a = 0. The delay buffer presents the sample x
+(``ring_sample_t.value``, 15 bits signed) at F1. The overrange bit is not
+used here.
+
+At F2 the sample is registered where it enters the unit, and the fraction and
+weight are registered again to stay with it. Each group of eight channels
+takes its own registered copy of omega and theta of every beam, so an NCO
+output drives only the copies and not 64 lanes. Stage C1 follows F2.
 
 6.2.2 Arithmetic
 ~~~~~~~~~~~~~~~~
@@ -1076,9 +1082,9 @@ The table below gives the timing.
    * - Item
      - Value
    * - Latency from F1 (``i_valid``) to ``o_valid``
-     - 16 cycles, fixed (``ROT_LATENCY``)
+     - 17 cycles, fixed (``ROT_LATENCY``)
    * - Marker
-     - ``i_marker`` delayed by 16 cycles with ``i_valid``
+     - ``i_marker`` delayed by 17 cycles with ``i_valid``
    * - Throughput
      - one beat per cycle, no back-pressure
    * - NCO setup

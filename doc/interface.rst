@@ -1332,8 +1332,8 @@ The order that follows from these points is listed below.
    one wins. On one beat OVERRUN wins over WINDOW. ADC is raised at the last
    beat only, so it stands only when no beat raised OVERRUN or WINDOW.
 #. A cause reported upstream wins over the DMA's OVERFLOW or AXI unless the
-   DMA drops the line first. A word leaves the DMA's packer 49 cycles after
-   the front takes the last sample it depends on (45 in a build without
+   DMA drops the line first. A word leaves the DMA's packer 50 cycles after
+   the front takes the last sample it depends on (46 in a build without
    HAS_COMPOUND) at the soonest, so the DMA can drop the line first only on a
    word whose samples the front took that long before the upstream report.
 #. The descriptor of a line or token that holds a compounding group place

@@ -187,7 +187,7 @@ event, one event for the run so far and one for each later reject.
 
 The latencies below are fixed. The tap path is delayed by the sum of the
 back-end latencies, so a tap line cannot overtake the beam line ahead of it.
-The tap delay is 46 cycles with compounding and 42 without.
+The tap delay is 47 cycles with compounding and 43 without.
 
 .. list-table::
    :header-rows: 1
@@ -196,7 +196,7 @@ The tap delay is 46 cycles with compounding and 42 without.
      - Latency, cycles
      - Package constant
    * - Rotation, F1 to products
-     - 16
+     - 17
      - ``ROT_LATENCY``
    * - Summation
      - 3

@@ -387,8 +387,9 @@ package mbf_pkg;
   localparam int IQ_W = 16;
   localparam int COMP_ACC_W = 24;
 
-  // Rotation: the weighted sample, then CORDIC_STEPS micro-rotations and the
-  // rounding with a register after every CORDIC_STAGE_STEPS of them
+  // Rotation: the input registers, the weighted sample, then CORDIC_STEPS
+  // micro-rotations and the rounding with a register after every
+  // CORDIC_STAGE_STEPS of them
   localparam int CORDIC_STEPS = 14;
   localparam int CORDIC_STAGE_STEPS = 1;
   localparam int CORDIC_LATENCY = (CORDIC_STEPS + CORDIC_STAGE_STEPS) / CORDIC_STAGE_STEPS;
@@ -398,7 +399,7 @@ package mbf_pkg;
   localparam int FIR_LATENCY = 7;
 
   // Fixed latencies of the back end, used to match the tap path
-  localparam int ROT_LATENCY = 1 + CORDIC_LATENCY;
+  localparam int ROT_LATENCY = 2 + CORDIC_LATENCY;
   localparam int SUM_LATENCY = 3;
   localparam int BFILT_LATENCY = 8 + CIC_LATENCY + FIR_LATENCY;
   localparam int COMP_LATENCY = 4;

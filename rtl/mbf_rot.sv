@@ -31,9 +31,11 @@ module mbf_rot
     output product_t     [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] o_prod_q
 );
 
-  // Weighted sample, then the CORDIC stages of the lanes
+  // Input registers, weighted sample, then the CORDIC stages of the lanes
   localparam int LATENCY = ROT_LATENCY;
   localparam int PROFILE_W = $clog2(NCO_PROFILES);
+  localparam int GROUP_CHANNELS = (NUM_CHANNELS < 8) ? NUM_CHANNELS : 8;
+  localparam int GROUPS = NUM_CHANNELS / GROUP_CHANNELS;
 
   // --------------------------------------------------------------------------
   // Shadow line
@@ -133,14 +135,49 @@ module mbf_rot
   // --------------------------------------------------------------------------
   // F1 weight and fraction
   // --------------------------------------------------------------------------
+  // These registers load in every cycle rather than on i_advance, which comes
+  // late from the front handshake and would otherwise enable thousands of
+  // bits. Only a beat that i_valid marks is used, and its values were loaded
+  // in the cycle that advanced it.
   apod_weight_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] weight_f1_r;
   frac_t        [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] frac_f1_r;
 
   // A token carries no data, so its weights are forced to zero
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      weight_f1_r <= i_front_marker.token ? '0 : i_weight;
-      frac_f1_r   <= i_frac;
+    weight_f1_r <= i_front_marker.token ? '0 : i_weight;
+    frac_f1_r   <= i_frac;
+  end
+
+  // --------------------------------------------------------------------------
+  // F2 lane inputs
+  // --------------------------------------------------------------------------
+  // The samples from the delay buffer are registered where they enter, and
+  // the weights and fractions a second time to stay with them.
+  sample_t      [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] sample_f2_r;
+  apod_weight_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] weight_f2_r;
+  frac_t        [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] frac_f2_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        sample_f2_r[c][b] <= i_sample[c][b].value;
+      end
+    end
+    weight_f2_r <= weight_f1_r;
+    frac_f2_r   <= frac_f1_r;
+  end
+
+  // Each group of lanes reads its own copy of the NCO outputs, so that an NCO
+  // register drives only the copies. The copies are equal, so they are kept
+  // apart from each other in synthesis.
+  (* keep *)logic [GROUPS-1:0][NUM_BEAMS-1:0][ NCO_FREQ_W-1:0] omega_f2_r;
+
+  (* keep *)logic [GROUPS-1:0][NUM_BEAMS-1:0][NCO_PHASE_W-1:0] theta_f2_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      omega_f2_r[g] <= omega_f1;
+      theta_f2_r[g] <= theta_f1;
     end
   end
 
@@ -151,11 +188,11 @@ module mbf_rot
     for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_beam
       mbf_rot_lane u_lane (
           .i_clk   (i_clk),
-          .i_weight(weight_f1_r[c][b]),
-          .i_sample(i_sample[c][b].value),
-          .i_frac  (frac_f1_r[c][b]),
-          .i_omega (omega_f1[b]),
-          .i_theta (theta_f1[b]),
+          .i_weight(weight_f2_r[c][b]),
+          .i_sample(sample_f2_r[c][b]),
+          .i_frac  (frac_f2_r[c][b]),
+          .i_omega (omega_f2_r[c/GROUP_CHANNELS][b]),
+          .i_theta (theta_f2_r[c/GROUP_CHANNELS][b]),
           .o_prod_i(o_prod_i[c][b]),
           .o_prod_q(o_prod_q[c][b])
       );
@@ -190,8 +227,10 @@ module mbf_rot
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   initial begin
-    assert (LATENCY >= 2)
-    else $error("mbf_rot: latency %0d is below the two registers of a lane", LATENCY);
+    assert (LATENCY >= 3)
+    else $error("mbf_rot: latency %0d is below the input and two lane registers", LATENCY);
+    assert (NUM_CHANNELS % GROUP_CHANNELS == 0)
+    else $error("mbf_rot: %0d channels in groups of %0d", NUM_CHANNELS, GROUP_CHANNELS);
   end
 
   logic f1_valid_r;
@@ -230,6 +269,25 @@ module mbf_rot
   a_switch_nco_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       line_switch && !shadow_tap_r |-> &nco_ready);
+
+  // F2: every group copy follows its NCO by one cycle, a token beat meets
+  // zero weights, and the start beat of a line meets the zero phase of every
+  // NCO
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group_check
+    a_omega_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) omega_f2_r[g] == $past(omega_f1));
+
+    a_theta_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) theta_f2_r[g] == $past(theta_f1));
+
+    a_start_phase :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[0] && marker_r[0].start && !marker_r[0].token |-> theta_f2_r[g] == '0);
+  end
+
+  a_token_weight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[0] && marker_r[0].token |-> weight_f2_r == '0);
 `endif
 
 endmodule

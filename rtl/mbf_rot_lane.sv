@@ -6,7 +6,7 @@ module mbf_rot_lane
   import mbf_pkg::*;
 (
     input  logic                           i_clk,
-    // F1
+    // F2
     input  apod_weight_t                   i_weight,
     input  sample_t                        i_sample,
     input  frac_t                          i_frac,
@@ -28,8 +28,8 @@ module mbf_rot_lane
   // --------------------------------------------------------------------------
   // C1: weighted sample and rotation angle, modulo one turn
   // --------------------------------------------------------------------------
-  // The angle is registered in every lane, so that the NCO phase, which goes
-  // to 64 lanes, does not lead into the first CORDIC stage.
+  // The angle is registered in every lane, so that the NCO phase, which a
+  // copy takes to a group of lanes, does not lead into the first CORDIC stage.
   logic signed [SCALED_W-1:0] scaled_r;
   logic        [ PHASE_W-1:0] phase_r;
   logic signed [ VALUE_W-1:0] value;

@@ -22,7 +22,7 @@ ZONE_NEVER     = 8191
 G_NEVER        = (1 << 26) - 1
 OVERRANGE_MAX  = 65535
 WORD_BYTES     = 16
-PACKER_LATENCY = 49           # front sample to its word leaving the DMA's packer, compounding built
+PACKER_LATENCY = 50           # front sample to its word leaving the DMA's packer, compounding built
 DMA_DROP_MAX   = 16           # slot end drop to the line status after that word, assumed
 REPORT_DELAY   = {"delay": 1, "overrun": 4, "window": 4, "adc": 4}
 NCO_SEGMENTS   = 8
@@ -616,7 +616,7 @@ def slot_cause(cause, report, entry, lanes, stride, grouped=False):
     reported (LineResult.report). A line whose words pass the end of its
     slot is dropped by the DMA with OVERFLOW. An upstream cause reported no
     later than the front takes the last sample of the first word that does
-    not fit wins, since that word leaves the packer 45 cycles or more after
+    not fit wins, since that word leaves the packer 46 cycles or more after
     the sample. The DMA's drop wins when the report comes so much later that
     the word has left the packer DMA_DROP_MAX cycles before it even without
     front holds. The interface specification does not time the DMA's drop,
