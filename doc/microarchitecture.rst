@@ -175,6 +175,15 @@ of the triggers that found the intake full behind it. They are added to the
 BUSY run in the cycle in which the entry is decided, without a table read,
 so the walk does not move for them.
 
+The decision reads the oldest intake entry and its recorded count from a
+head register, not from a multiplexer over the 20 entries. The register is
+loaded with the entry behind the head in a decision cycle, or with the new
+trigger when that trigger finds the intake empty, so it holds the same
+value as the entry a cycle earlier would have given and no decision moves.
+The count recorded behind the newest entry never changes the head or the
+entry behind it, because the intake then holds all 20 entries. The firing
+queue keeps its head for the delay engine in a register in the same way.
+
 A run that finds the firing queue empty is held in the sequencer (count,
 first timestamp, index and gap count). It is queued as a token with cause
 BUSY as soon as a tag is free, ahead of the next decision. The token's own

@@ -169,6 +169,11 @@ module mbf_seq
   logic      [REJECT_COUNT_W-1:0] newest_overflow;
   trigger_t                       head;
   overflow_t                      head_overflow;
+  trigger_t                       head_r;
+  overflow_t                      head_overflow_r;
+  trigger_t                       second;
+  overflow_t                      second_overflow;
+  logic      [    INTAKE_PTR_W:0] intake_left;
   logic                           decide;
 
   assign intake_full   = (intake_count_r == (INTAKE_PTR_W + 1)'(INTAKE_DEPTH));
@@ -179,19 +184,39 @@ module mbf_seq
   // Entries selected by constant index, because the pointers never reach the
   // unused codes of their width
   always_comb begin
-    head            = intake_r[0];
-    head_overflow   = overflow_r[0];
+    second          = intake_r[0];
+    second_overflow = overflow_r[0];
     newest_overflow = overflow_r[0].count;
-    for (int e = 1; e < INTAKE_DEPTH; e++) begin
-      if (intake_rd_r == INTAKE_PTR_W'(e)) begin
-        head          = intake_r[e];
-        head_overflow = overflow_r[e];
+    for (int e = 0; e < INTAKE_DEPTH; e++) begin
+      if (intake_rd_r == ((e == 0) ? INTAKE_LAST : INTAKE_PTR_W'(e - 1))) begin
+        second          = intake_r[e];
+        second_overflow = overflow_r[e];
       end
-      if (intake_newest == INTAKE_PTR_W'(e)) begin
+      if ((e != 0) && (intake_newest == INTAKE_PTR_W'(e))) begin
         newest_overflow = overflow_r[e].count;
       end
     end
   end
+
+  // The decision reads the head from a register of its own, loaded with the
+  // entry behind it or with the trigger that finds the intake empty, so the
+  // entry multiplexer stays off the decision path. The run recorded behind
+  // the head or the entry after it never grows, because the intake holds at
+  // least three entries when it is full.
+  assign intake_left = intake_count_r - (INTAKE_PTR_W + 1)'(decide);
+
+  always_ff @(posedge i_clk) begin
+    if (intake_push && (intake_left == '0)) begin
+      head_r                <= '{desc: i_tx_desc, timestamp: i_sample_count, gaps: i_gap_count};
+      head_overflow_r.count <= '0;
+    end else if (decide) begin
+      head_r          <= second;
+      head_overflow_r <= second_overflow;
+    end
+  end
+
+  assign head          = head_r;
+  assign head_overflow = head_overflow_r;
 
   // A trigger that finds the intake full waits behind the newest entry
   assign overflow      = i_tx_trigger && i_cfg.enable && intake_full;
@@ -759,16 +784,17 @@ module mbf_seq
   logic      [QUEUE_PTR_W-1:0] queue_wr_r;
   logic      [QUEUE_PTR_W-1:0] queue_rd_r;
   logic                        queue_pop;
+  line_req_t                   queue_in;
+  line_req_t                   queue_second;
+  logic      [  QUEUE_PTR_W:0] queue_left;
+  line_req_t                   req_r;
+  logic                        req_valid_r;
 
-  assign o_req_valid = (queue_count_r != '0);
-  assign o_req       = queue_r[queue_rd_r];
-  assign queue_pop   = o_req_valid && i_req_ready;
+  assign queue_pop    = req_valid_r && i_req_ready;
+  assign queue_left   = queue_count_r - (QUEUE_PTR_W + 1)'(queue_pop);
+  assign queue_second = queue_r[queue_rd_r+1'b1];
 
-  always_ff @(posedge i_clk) begin
-    if (run_push) begin
-      queue_r[queue_wr_r] <= run_req;
-    end else if (accept) begin
-      queue_r[queue_wr_r] <= '{
+  assign queue_in = run_push ? run_req : line_req_t'{
           tag: i_free_tag,
           index: index,
           banks: banks,
@@ -776,6 +802,20 @@ module mbf_seq
           adc_gaps: head.gaps,
           token: (cause != DROP_NONE)
       };
+
+  always_ff @(posedge i_clk) begin
+    if (alloc) begin
+      queue_r[queue_wr_r] <= queue_in;
+    end
+  end
+
+  // Queue head to the delay engine from a register of its own, loaded like
+  // the intake head
+  always_ff @(posedge i_clk) begin
+    if (alloc && (queue_left == '0)) begin
+      req_r <= queue_in;
+    end else if (queue_pop) begin
+      req_r <= queue_second;
     end
   end
 
@@ -784,6 +824,7 @@ module mbf_seq
       queue_wr_r    <= '0;
       queue_rd_r    <= '0;
       queue_count_r <= '0;
+      req_valid_r   <= 1'b0;
     end else begin
       if (alloc) begin
         queue_wr_r <= queue_wr_r + 1'b1;
@@ -791,9 +832,13 @@ module mbf_seq
       if (queue_pop) begin
         queue_rd_r <= queue_rd_r + 1'b1;
       end
-      queue_count_r <= queue_count_r + (QUEUE_PTR_W + 1)'(alloc) - (QUEUE_PTR_W + 1)'(queue_pop);
+      queue_count_r <= queue_left + (QUEUE_PTR_W + 1)'(alloc);
+      req_valid_r   <= alloc || (queue_left != '0);
     end
   end
+
+  assign o_req_valid = req_valid_r;
+  assign o_req       = req_r;
 
   assign o_walk_pos    = walk_r;
   assign o_queue_count = queue_count_r;
@@ -857,6 +902,32 @@ module mbf_seq
   a_apply_pending :
   assert property (p_apply_pending)
   else $error("mbf_seq: swap applied with none pending");
+
+  initial begin
+    if (INTAKE_DEPTH < 3) begin
+      $error("mbf_seq: INTAKE_DEPTH %0d, the head register needs at least 3", INTAKE_DEPTH);
+    end
+  end
+
+  property p_head_entry;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    intake_valid |-> ((head_r == intake_r[intake_rd_r])
+        && (head_overflow_r.count == overflow_r[intake_rd_r].count)
+        && ((head_overflow_r.count == '0)
+            || (head_overflow_r.timestamp == overflow_r[intake_rd_r].timestamp)));
+  endproperty
+  a_head_entry :
+  assert property (p_head_entry)
+  else $error("mbf_seq: head register differs from intake entry %0d", intake_rd_r);
+
+  property p_req_entry;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (req_valid_r == (queue_count_r != '0))
+        && (!req_valid_r || (req_r == queue_r[queue_rd_r]));
+  endproperty
+  a_req_entry :
+  assert property (p_req_entry)
+  else $error("mbf_seq: queue head register differs from entry %0d", queue_rd_r);
 
   // Cover points
   c_seq_line_accepted :

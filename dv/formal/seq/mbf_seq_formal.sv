@@ -246,6 +246,14 @@ module mbf_seq_formal
       assert (u_dut.intake_wr_r
               == INTAKE_PTR_W'(u_dut.intake_rd_r + intake_count[INTAKE_PTR_W-1:0]));
       h_queue_wr : assert (u_dut.queue_wr_r == 2'(u_dut.queue_rd_r + model_count[1:0]));
+      h_req_valid : assert (u_dut.req_valid_r == (model_count != '0));
+      h_head :
+      assert ((intake_count == '0) || ((u_dut.head_r == u_dut.intake_r[u_dut.intake_rd_r])
+              && (u_dut.head_overflow_r.count == u_dut.overflow_r[u_dut.intake_rd_r].count)
+              && ((u_dut.head_overflow_r.count == '0)
+                  || (u_dut.head_overflow_r.timestamp
+                      == u_dut.overflow_r[u_dut.intake_rd_r].timestamp))));
+      h_req : assert ((model_count == '0) || (u_dut.req_r == u_dut.queue_r[u_dut.queue_rd_r]));
     end
   end
 
