@@ -10,7 +10,11 @@ set output_max      5.0
 set output_min      0.5
 
 create_clock -name clk -period $clock_period [get_ports i_clk]
-set_clock_uncertainty $clock_margin [get_clocks clk]
+
+# Budgets between two units count from the clock at the registers, which the
+# units share in the block, so they go on a virtual clock of the same period
+create_clock -name clk_unit -period $clock_period
+set_clock_uncertainty $clock_margin [get_clocks {clk clk_unit}]
 
 # ----------------------------------------------------------------------------
 # Ports
@@ -27,10 +31,28 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 # ----------------------------------------------------------------------------
 # A unit synthesized or laid out alone keeps the budget of the top-level ports
 # on every port but those below, which face another unit in mbf_top. The two
-# budgets of one boundary add up to at most the period less the clock margin.
+# budgets of one boundary add up to at most the period less the clock margin,
+# and the margin covers the skew between the clock trees of the two units.
 # Each block below says how its split was chosen. Each budget applies only
 # where the ports of its unit exist.
 set unit_cycle [expr {$clock_period - $clock_margin}]
+
+# Moves the maximum delays of ports from clk to clk_unit. An input also takes
+# its minimum delay from clk_unit. The minimum delay of an output stays on the
+# ideal edge of clk, because clk_unit carries the slow corner's tree, and at
+# the fast corner it would ask for hold buffers that the output's setup budget
+# cannot pay for.
+proc set_unit_budget {direction max_delay ports} {
+  global input_min
+  if {$direction eq "input"} {
+    unset_input_delay -clock clk $ports
+    set_input_delay -clock clk_unit -max $max_delay $ports
+    set_input_delay -clock clk_unit -min $input_min $ports
+  } else {
+    unset_output_delay -clock clk -max $ports
+    set_output_delay -clock clk_unit -max $max_delay -add_delay $ports
+  }
+}
 
 # Line-table word 0, registered in mbf_regs, through the sequencer's decision
 # to the line context store and back to the register file's bank state. Each
@@ -47,33 +69,32 @@ set swap_in       [expr {$unit_cycle - $swap_out}]
 
 if {[llength [get_ports -quiet o_seq_lt_rdata*]] > 0} {
   # register of mbf_regs, the rest is the sequencer's decision
-  set_output_delay -clock clk -max $lt_word_out [get_ports o_seq_lt_rdata*]
+  set_unit_budget output $lt_word_out [get_ports o_seq_lt_rdata*]
 }
 if {[llength [get_ports -quiet i_seq_lt_rdata*]] > 0} {
   # arrives from a register of mbf_regs
-  set_input_delay -clock clk -max $lt_word_in [get_ports i_seq_lt_rdata*]
+  set_unit_budget input $lt_word_in [get_ports i_seq_lt_rdata*]
 }
 if {[llength [get_ports -quiet o_alloc_ctx*]] > 0} {
   # decided from the line-table word, then written into the line context
-  set_output_delay -clock clk -max $alloc_out [get_ports {o_alloc o_alloc_ctx*}]
+  set_unit_budget output $alloc_out [get_ports {o_alloc o_alloc_ctx*}]
 }
 if {[llength [get_ports -quiet i_alloc_ctx*]] > 0} {
   # arrives after the sequencer's decision on the registered word
-  set_input_delay -clock clk -max $alloc_in [get_ports {i_alloc i_alloc_ctx*}]
+  set_unit_budget input $alloc_in [get_ports {i_alloc i_alloc_ctx*}]
 }
 if {[llength [get_ports -quiet o_swap_apply*]] > 0} {
   # decided from the line-table word, then taken into the bank state
-  set_output_delay -clock clk -max $swap_out [get_ports o_swap_apply*]
+  set_unit_budget output $swap_out [get_ports o_swap_apply*]
 }
 if {[llength [get_ports -quiet i_swap_apply*]] > 0} {
   # arrives after the sequencer's decision on the registered word
-  set_input_delay -clock clk -max $swap_in [get_ports i_swap_apply*]
+  set_unit_budget input $swap_in [get_ports i_swap_apply*]
 }
 
 # Delayed sample, mbf_dbuf to the weight multipliers of mbf_rot. The sample
-# leaves a register of mbf_dbuf, so its share is the clock tree, the
-# clock-to-output time and the wire across. The rest of the cycle goes to the
-# multiplier of each lane.
+# leaves a register of mbf_dbuf, so its share is the clock-to-output time and
+# the wire across. The rest of the cycle goes to the multiplier of each lane.
 set sample_out    12.325
 set sample_in     [expr {$unit_cycle - $sample_out}]
 set dbuf_sample   [expr {[llength [get_ports -quiet o_sample*]] > 0 && [llength [get_ports -quiet i_next_ptr*]] > 0}]
@@ -81,9 +102,39 @@ set rot_sample    [expr {[llength [get_ports -quiet i_sample*]] > 0 && [llength 
 
 if {$dbuf_sample} {
   # weight multiplier of a rotation lane
-  set_output_delay -clock clk -max $sample_out [get_ports o_sample*]
+  set_unit_budget output $sample_out [get_ports o_sample*]
 }
 if {$rot_sample} {
   # output register of the delay buffer and the wire to the lane
-  set_input_delay -clock clk -max $sample_in [get_ports i_sample*]
+  set_unit_budget input $sample_in [get_ports i_sample*]
+}
+
+# ----------------------------------------------------------------------------
+# Clock tree of a unit laid out alone
+# ----------------------------------------------------------------------------
+# Insertion delay of the unit's own clock tree at the slow corner, in ns, at
+# the channel count of pnr/units.mk. Each value was read from the clock tree
+# of make pnr UNIT=<unit> on the commit given beside it.
+set unit_tree_latency {
+  mbf_regs   2.04
+  mbf_seq    2.0
+  mbf_lctx   2.0
+  mbf_dbuf   2.0
+  mbf_rot    2.0
+}
+
+# Layout only. Synthesis counts clk_unit from the edge at the registers as it
+# is, and a latency would replace its estimate of the clock tree. The source
+# latency of clk_unit outlasts the clock tree, where the real clock becomes
+# propagated, and the same figure stands in for the real clock's tree until
+# then. A unit with a budget on clk_unit but no figure stops the layout.
+if {[llength [info commands ord::get_db_block]] > 0} {
+  set unit_design [[ord::get_db_block] getName]
+  if {[dict exists $unit_tree_latency $unit_design]} {
+    set unit_latency [dict get $unit_tree_latency $unit_design]
+    set_clock_latency $unit_latency [get_clocks clk]
+    set_clock_latency -source $unit_latency [get_clocks clk_unit]
+  } elseif {$dbuf_sample || $rot_sample || [llength [get_ports -quiet {o_seq_lt_rdata* i_seq_lt_rdata* o_alloc i_alloc o_swap_apply* i_swap_apply*}]] > 0} {
+    error "mbf.sdc: no clock tree latency for $unit_design, which has budgets on clk_unit"
+  }
 }
