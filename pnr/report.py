@@ -16,6 +16,7 @@ LINE_RULES = (
     (re.compile(r"^(cells|macros|nets|unrouted|drc|router_drc_lines) (\d+)$"), "count"),
     (re.compile(r"^(area|utilization) (\d+(?:\.\d+)?)$"), "figure"),
     (re.compile(r"^routed (yes|no)$"), "routed"),
+    (re.compile(r"^latency (\w+) (-?\d+(?:\.\d+)?) (-?\d+(?:\.\d+)?)$"), "latency"),
 )
 
 REQUIRED = [
@@ -62,6 +63,8 @@ def read_signoff(path):
                 figures[match[1]] = int(match[2])
             elif kind == "figure":
                 figures[match[1]] = float(match[2])
+            elif kind == "latency":
+                figures[("latency", match[1])] = (float(match[2]), float(match[3]))
             else:
                 figures["routed"] = match[1]
             break
@@ -75,6 +78,7 @@ def read_signoff(path):
         for check in CHECKS
         if ("slack", corner, check) not in figures
     ]
+    missing += [f"latency {corner}" for corner in CORNERS if ("latency", corner) not in figures]
     if missing:
         raise ReportError(f"{path}: missing sections: {', '.join(missing)}")
     return figures
@@ -161,6 +165,9 @@ def summarize(unit_dir, steps_status):
             lines.append(f"{key(f'{check} slack {corner} ns')} {slack:.3f}")
             if slack < 0:
                 misses.append(f"negative {check} slack at the {corner} corner ({slack:.3f} ns)")
+    for corner in CORNERS:
+        early, late = signoff[("latency", corner)]
+        lines.append(f"{key(f'clock latency {corner} ns')} {early:.3f} to {late:.3f}")
     lines.append(f"{key('nets')} {signoff['nets']} ({signoff['unrouted']} unrouted)")
     lines.append(f"{key('drc')} {signoff['drc']}")
     lines.append(f"{key('equivalence')} {equiv_text}")

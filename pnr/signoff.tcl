@@ -36,6 +36,25 @@ foreach corner $::env(CORNERS) {
     puts $signoff "slack $corner $check $slack"
   }
 }
+
+# ----------------------------------------------------------------------------
+# Clock tree insertion delay per corner
+# ----------------------------------------------------------------------------
+# Earliest and latest arrival of clk at the register clock pins, rising edge
+foreach corner $::env(CORNERS) {
+  report_clock_latency -clock clk -corner $corner -digits 3 > $scratch_path
+  set latency none
+  set rising 0
+  foreach line [split [read_text $scratch_path] "\n"] {
+    if {[regexp {^rise -> rise} $line]} {
+      set rising 1
+    } elseif {$rising && [regexp {^\s*(-?[0-9.]+)\s+(-?[0-9.]+) latency$} $line -> early late]} {
+      set latency "$early $late"
+      break
+    }
+  }
+  puts $signoff "latency $corner $latency"
+}
 file delete $scratch_path
 
 # ----------------------------------------------------------------------------
