@@ -46,3 +46,20 @@ SYNTH_MODULE      = mkdir -p $(SYNTH_DIR)/$(1) &&                      \
                       -e 's/^Note: \[FLOW-046\] the latest path runs /estimate_path    /p' \
                       $(SYNTH_DIR)/$(1)/synth.log >> $(SYNTH_DIR)/$(1)/summary.txt && \
                     cat $(SYNTH_DIR)/$(1)/summary.txt
+
+# $(call SYNTH_CROSSINGS,netlist,out,crossings): times the paths between
+# units in a netlist that synth.tcl wrote, one summary line per crossing in
+# out/crossings.txt
+SYNTH_CROSSINGS   = mkdir -p $(2) &&                                   \
+                    { $(SYNTH_CMD) tools/crossings.tcl                 \
+                        netlist $(1)                                   \
+                        top     $(TOP)                                 \
+                        sdc     $(SYNTH_SDC)                           \
+                        lef     $(SYNTH_TECH_LEF)                      \
+                        libs    "$(SYNTH_CELL_LIB) $(SYNTH_MACRO_LIBS)" \
+                        threads $(SYNTH_THREADS)                       \
+                        out     $(2)                                   \
+                        crossings "$(3)"                               \
+                        > $(2)/crossings.log 2>&1 ||                   \
+                      { tail -n 20 $(2)/crossings.log; exit 1; }; } && \
+                    cat $(2)/crossings.txt
