@@ -32,7 +32,7 @@ LIST_min     = $(RTL_MIN)
 VERILATOR_LINT = verilator --lint-only -Wall --timescale 1ns/1ps lint/verilator.vlt
 SLANG_LINT     = slang --quiet --timescale 1ns/1ps -Wextra -Werror -f lint/slang.f
 
-.PHONY: all ci lint test elab test-python scenes accuracy throughput latency image coverage formal mutants synth synth-min synth-unit pnr pnr-unit pnr-steps equiv gate gate-build gate-replay tool-versions clean
+.PHONY: all ci lint test elab test-python scenes accuracy throughput latency image coverage formal mutants synth synth-min synth-unit synth-crossings pnr pnr-unit pnr-steps equiv gate gate-build gate-replay tool-versions clean
 
 all: ci
 
@@ -184,6 +184,19 @@ synth-min:
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit needs UNIT=<module>"; exit 1; }
 	$(call SYNTH_MODULE,$(UNIT))
+
+# Latest path of each crossing between units that has budgets of its own, in
+# the whole-block netlist of make synth (CROSSINGS_NETLIST names another).
+# Each crossing is a name, its start cells and its end cells.
+CROSSINGS_NETLIST ?= $(SYNTH_DIR)/$(TOP)/$(TOP).v
+CROSSINGS_DIR      = $(SYNTH_DIR)/crossings
+CROSSINGS          = word   u_regs.u_ram.o_seq_lt_rdata*                   u_seq.*                 \
+                     alloc  {u_regs.u_ram.o_seq_lt_rdata* u_seq.*}         u_lctx.ctx_r*           \
+                     swap   {u_regs.u_ram.o_seq_lt_rdata* u_seq.*}         {u_regs.active_r* u_regs.pending_r* u_regs.events_r*} \
+                     sample u_dbuf.out_sample_r*                           u_rot.*
+
+synth-crossings:
+	@$(call SYNTH_CROSSINGS,$(CROSSINGS_NETLIST),$(CROSSINGS_DIR),$(CROSSINGS))
 
 # ----------------------------------------------------------------------------
 # Layout and equivalence of each unit alone, outside the per-landing CI
