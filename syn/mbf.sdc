@@ -112,15 +112,18 @@ if {$rot_sample} {
 # ----------------------------------------------------------------------------
 # Clock tree of a unit laid out alone
 # ----------------------------------------------------------------------------
-# Insertion delay of the unit's own clock tree at the slow corner, in ns, at
-# the channel count of pnr/units.mk. Each value was read from the clock tree
-# of make pnr UNIT=<unit> on the commit given beside it.
+# Insertion delay of the unit's own clock tree, the latest arrival of clk at
+# a register at the slow corner, in ns, at the channel count of
+# pnr/units.mk. Each was measured by make pnr UNIT=<unit> with no latency
+# for the unit, because the clock tree step builds toward a later latency
+# than its own: mbf_regs on commit 3f7c967, before clk_unit, and the others
+# on commit 0bff332 with their figures set to 0.
 set unit_tree_latency {
-  mbf_regs   2.04
-  mbf_seq    2.0
-  mbf_lctx   2.0
-  mbf_dbuf   2.0
-  mbf_rot    2.0
+  mbf_regs   2.040
+  mbf_seq    0.628
+  mbf_lctx   0.792
+  mbf_dbuf   1.468
+  mbf_rot    1.105
 }
 
 # Layout only. Synthesis counts clk_unit from the edge at the registers as it
