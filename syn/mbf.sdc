@@ -57,7 +57,7 @@ proc set_unit_budget {direction max_delay ports} {
 # Line-table word 0, registered in mbf_regs, through the sequencer's decision
 # to the line context store and back to the register file's bank state. Each
 # unit gets the same share of the cycle as it takes of that path. The stage
-# times are provisional (syn/README.rst section 3.1): register 0.45 ns,
+# times are provisional (syn/README.rst section 3.3): register 0.45 ns,
 # decision 3.88 ns to the context and 1.50 ns to the swap, context 1.15 ns and
 # bank state 0.70 ns with setup.
 set lt_word_out   14.07
