@@ -23,6 +23,11 @@ SYNTH_THREADS    ?= 4
 SYNTH_DEFINES    ?=
 SYNTH_DIR         = $(BUILD)/synth
 
+# A floorplan of the top (DEF) where SYNTH_FLOORPLAN names one. Its rows need
+# the site of the cell LEF and its macros their own LEFs.
+SYNTH_CELL_LEF    = $(SYNTH_PDK)/sg13g2_stdcell/lef/sg13g2_stdcell.lef
+SYNTH_MACRO_LEFS  = $(foreach macro,$(SYNTH_MACROS),$(SYNTH_PDK)/sg13g2_sram/lef/$(macro).lef)
+
 # The first Liberty file sets the units, so the cells go ahead of the macros.
 # The technology LEF gives wire loads of the process in place of the
 # wire-load model.
@@ -32,14 +37,18 @@ SYNTH_RUN         = $(SYNTH_CMD) tools/synth.tcl                       \
                     lef     $(SYNTH_TECH_LEF)                          \
                     libs    "$(SYNTH_CELL_LIB) $(SYNTH_MACRO_LIBS)"    \
                     threads $(SYNTH_THREADS)                           \
-                    $(if $(SYNTH_DEFINES),defines "$(SYNTH_DEFINES)")
+                    $(if $(SYNTH_DEFINES),defines "$(SYNTH_DEFINES)")  \
+                    $(if $(SYNTH_FLOORPLAN),floorplan $(SYNTH_FLOORPLAN) \
+                      layout_lefs "$(SYNTH_CELL_LEF) $(SYNTH_MACRO_LEFS)")
 
 # $(call SYNTH_MODULE,module): synthesizes one module into its own folder and
-# keeps the log there, showing its end only if the run fails. The notes
-# FLOW-040 and FLOW-046 of the log, the verdict of the layout estimate on the
-# clock and its latest path, join the summary.
+# keeps the log there, showing its end only if the run fails. The script reads
+# that log for the latest paths (latest.rpt). The notes FLOW-040 and FLOW-046
+# of the log, the verdict of the layout estimate on the clock and its latest
+# path, join the summary.
 SYNTH_MODULE      = mkdir -p $(SYNTH_DIR)/$(1) &&                      \
                     { $(SYNTH_RUN) top $(1) out $(SYNTH_DIR)/$(1)      \
+                        log $(SYNTH_DIR)/$(1)/synth.log                \
                         > $(SYNTH_DIR)/$(1)/synth.log 2>&1 ||          \
                       { tail -n 20 $(SYNTH_DIR)/$(1)/synth.log; exit 1; }; } && \
                     sed -n -e 's/^Note: \[FLOW-040\] /estimate         /p'  \

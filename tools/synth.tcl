@@ -8,12 +8,14 @@
 # Names and values: top, list, out, sdc, lef, libs (a list) and threads, and
 # optionally defines (a list of NAME=VALUE) and stages (a folder for
 # equivalence checking), and keep (a list of modules that stay apart, with the
-# names and ports of the RTL). Parameters of the top come from the -G lines of
-# the file list.
+# names and ports of the RTL), and floorplan (a DEF of the top) with
+# layout_lefs (the cell and macro LEFs that it needs), and log (the file that
+# receives this run's messages, for the latest paths). Parameters of the top
+# come from the -G lines of the file list.
 if {[llength $argv] % 2 != 0} {
   error "synth.tcl takes pairs of name and value, got: $argv"
 }
-set option [dict create threads 1 defines {} stages {} keep {}]
+set option [dict create threads 1 defines {} stages {} keep {} floorplan {} layout_lefs {} log {}]
 foreach {name value} $argv {
   dict set option $name $value
 }
@@ -83,6 +85,16 @@ set_thread_count [dict get $option threads]
 read_liberty {*}[dict get $option libs]
 read_lef [dict get $option lef]
 
+# The rough placement of the estimate starts from the floorplan
+set floorplan [dict get $option floorplan]
+if {$floorplan ne ""} {
+  if {[dict get $option layout_lefs] eq ""} {
+    error "synth.tcl: a floorplan needs the argument 'layout_lefs'"
+  }
+  read_lef {*}[dict get $option layout_lefs]
+  read_def $floorplan
+}
+
 set read_options [list -top $top]
 foreach folder $includes {
   lappend read_options -include $folder
@@ -121,6 +133,146 @@ report_checks -path_count 20 > $out/timing.rpt
 report_estimate -path_count 4 > $out/estimate.rpt
 
 # ----------------------------------------------------------------------------
+# Latest paths
+# ----------------------------------------------------------------------------
+# The timing of the whole block behind FLOW-040 names one path only (FLOW-046).
+# report_checks times the same whole netlist with longer wires and no repair
+# buffers, so it lists the other whole-block paths with a lower slack than
+# FLOW-040 gives. report_estimate adds the module-local paths of the estimate.
+# Each row is the worst path of its family (indexes taken out of both ends).
+set latest_count 20
+set whole_count  20000
+
+proc register_of {pin} {
+  regsub {\$_[A-Za-z0-9_]+_/[A-Z]+$} $pin {} pin
+  regsub {/(CLK|Q|D)$} $pin {} pin
+  return $pin
+}
+
+proc family_of {pin} {
+  regsub -all {\[[0-9]+\]} [register_of $pin] {} name
+  return $name
+}
+
+proc log_note {lines code} {
+  set text ""
+  foreach line $lines {
+    if {[string match "Note: \\\[$code\\\] *" $line]} {
+      set text [string range $line [string length "Note: \[$code\] "] end]
+    }
+  }
+  if {$text eq ""} {
+    error "synth.tcl: no note $code in the log"
+  }
+  return $text
+}
+
+proc write_latest {top out log count whole_count} {
+  set lines [read_lines $log]
+
+  # Verdict and path of the estimate
+  set verdict [log_note $lines FLOW-040]
+  if {[regexp {is met with (\S+) ns to spare} $verdict -> value]} {
+    set estimate_slack $value
+  } elseif {[regexp {is missed by (\S+) ns} $verdict -> value]} {
+    set estimate_slack [expr {-$value}]
+  } else {
+    error "synth.tcl: no slack in FLOW-040: $verdict"
+  }
+  set note [log_note $lines FLOW-046]
+  if {![regexp {runs from (\S+) to ([^\s,;]+)} $note -> estimate_start estimate_end]} {
+    error "synth.tcl: no path in FLOW-046: $note"
+  }
+  set estimate_kind [expr {[string match "*timing of the whole*" $note] ? "whole" : "module"}]
+
+  report_checks -from $estimate_start -to $estimate_end -format end > $out/latest_estimate.rpt
+  set repeat_slack none
+  foreach line [read_lines $out/latest_estimate.rpt] {
+    regexp {^Endpoint \S+, slack (\S+),} $line -> repeat_slack
+  }
+  if {$repeat_slack eq "none"} {
+    error "synth.tcl: report_checks did not time the path of FLOW-046"
+  }
+
+  # Whole block
+  set rows [list [list $estimate_slack "$estimate_kind, estimate" $top $estimate_start $estimate_end]]
+  report_checks -path_count $whole_count -format end > $out/latest_whole.rpt
+  set whole_rows 0
+  foreach line [read_lines $out/latest_whole.rpt] {
+    if {[regexp {^Endpoint (\S+), slack (\S+), from (\S+)$} $line -> end slack start]} {
+      lappend rows [list $slack "whole, report" $top $start $end]
+      incr whole_rows
+    } elseif {[string trim $line] ne ""} {
+      error "synth.tcl: unparsed line of report_checks: $line"
+    }
+  }
+  if {$whole_rows == 0} {
+    error "synth.tcl: report_checks gave no whole-block path"
+  }
+
+  # Module-local paths of the estimate
+  set module none
+  set module_rows 0
+  foreach line [read_lines $out/estimate.rpt] {
+    if {[regexp {^Module (\S+): period} $line -> module]} {
+      continue
+    }
+    if {[regexp {^Path from (\S+) to (\S+): .*, slack (\S+)$} $line -> start end slack]} {
+      if {$module eq "none"} {
+        error "synth.tcl: estimate.rpt has a path before its first module"
+      }
+      lappend rows [list $slack module $module $start $end]
+      incr module_rows
+    }
+  }
+  if {$module_rows == 0} {
+    error "synth.tcl: estimate.rpt holds no path"
+  }
+
+  # Worst path of each family
+  set seen [dict create]
+  set latest {}
+  foreach row [lsort -real -index 0 $rows] {
+    lassign $row slack kind module start end
+    set family [list $kind $module [family_of $start] [family_of $end]]
+    if {[dict exists $seen $family]} {
+      continue
+    }
+    dict set seen $family 1
+    lappend latest $row
+    if {[llength $latest] == $count} {
+      break
+    }
+  }
+  if {[llength $latest] == 0} {
+    error "synth.tcl: no latest path"
+  }
+
+  set channel [open $out/latest.rpt w]
+  puts $channel [format "%-24s %s" "estimate slack" $estimate_slack]
+  puts $channel [format "%-24s %s" "estimate path kind" $estimate_kind]
+  puts $channel [format "%-24s %s" "estimate path start" $estimate_start]
+  puts $channel [format "%-24s %s" "estimate path end" $estimate_end]
+  puts $channel [format "%-24s %s" "same path, report" $repeat_slack]
+  puts $channel [format "%-24s %s" "whole-block paths" $whole_rows]
+  puts $channel [format "%-24s %s" "module-local paths" $module_rows]
+  puts $channel ""
+  puts $channel [format "%4s  %9s  %-15s  %-28s  %s" rank slack kind module "start / end"]
+  set rank 0
+  set kinds [dict create whole 0 module 0]
+  foreach row $latest {
+    lassign $row slack kind module start end
+    incr rank
+    dict incr kinds [lindex [split $kind ,] 0]
+    puts $channel [format "%4d  %9.4f  %-15s  %-28s  %s" $rank $slack $kind $module [register_of $start]]
+    puts $channel [format "%4s  %9s  %-15s  %-28s  %s" "" "" "" "" [register_of $end]]
+  }
+  close $channel
+  return [format "%d paths, %d whole-block, %d module-local, least slack %.4f" \
+            [llength $latest] [dict get $kinds whole] [dict get $kinds module] [lindex $latest 0 0]]
+}
+
+# ----------------------------------------------------------------------------
 # Summary
 # ----------------------------------------------------------------------------
 # Figures of the timing report, which takes an ideal clock and wires by the
@@ -151,6 +303,32 @@ foreach line [read_lines $out/timing.rpt] {
   }
 }
 
+# A floorplan that places less than the whole design fails the run
+set placed ""
+set latest ""
+if {[dict get $option log] ne ""} {
+  set log_lines [read_lines [dict get $option log]]
+  if {$floorplan ne ""} {
+    foreach line $log_lines {
+      if {[string match {Warning: \[FLOW-069\] *} $line]} {
+        error "synth.tcl: the floorplan does not fit the design: $line"
+      }
+    }
+    set note [log_note $log_lines FLOW-068]
+    if {![regexp {places (\d+) of (\d+) port bits, (\d+) of (\d+) macros .*; (\d+) others are drawn to regions} \
+            $note -> pins all_pins macros all_macros drawn]} {
+      error "synth.tcl: unparsed FLOW-068: $note"
+    }
+    if {$pins != $all_pins || $macros != $all_macros || $all_macros == 0 || $drawn == 0} {
+      error "synth.tcl: the floorplan places too little: $note"
+    }
+    set placed "$pins of $all_pins port bits, $macros of $all_macros macros, $drawn cells drawn to regions"
+  }
+  set latest [write_latest $top $out [dict get $option log] $latest_count $whole_count]
+} elseif {$floorplan ne ""} {
+  error "synth.tcl: a floorplan needs the argument 'log' for its check"
+}
+
 set channel [open $out/summary.txt w]
 puts $channel [format "%-16s %s" top $top]
 foreach parameter $parameters {
@@ -162,4 +340,10 @@ foreach name {cells registers area} {
 puts $channel [format "%-16s %s" slack [dict get $figures {worst slack}]]
 puts $channel [format "%-16s %s" startpoint $start]
 puts $channel [format "%-16s %s" endpoint $end]
+if {$placed ne ""} {
+  puts $channel [format "%-16s %s" floorplan $placed]
+}
+if {$latest ne ""} {
+  puts $channel [format "%-16s %s" latest $latest]
+}
 close $channel
