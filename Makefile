@@ -169,7 +169,17 @@ mutants:
 # ----------------------------------------------------------------------------
 # Synthesis, outside the per-landing CI
 # ----------------------------------------------------------------------------
-synth:
+# The whole block is synthesized in the floorplan that its layout would start
+# from. SYNTH_FLOORPLAN= on the command line leaves it out.
+FLOORPLAN_DEF = $(BUILD)/floorplan/$(TOP).def
+
+$(FLOORPLAN_DEF): syn/floorplan.py
+	@mkdir -p $(@D)
+	$(PYTHON) syn/floorplan.py $@
+
+synth synth-min: SYNTH_FLOORPLAN ?= $(FLOORPLAN_DEF)
+
+synth: $(FLOORPLAN_DEF)
 	$(call SYNTH_MODULE,$(TOP))
 
 # The build without options at full size, into a folder of its own, with
