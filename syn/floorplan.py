@@ -280,9 +280,13 @@ def write_def(path):
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")
 
-    # Region table for the notes
+    # Region table, with the utilization of the room that macros leave
     for unit, (x0, y0, x1, y1) in regions.items():
         area = (x1 - x0) * (y1 - y0)
+        for _, master, x, y in macros:
+            width, height = MACRO_SIZE[master]
+            if x0 <= x < x1 and y0 <= y < y1:
+                area -= (width + 2 * HALO) * (height + 2 * HALO)
         use = LOGIC_AREA[unit] * SCALE * 1e6 / area
         print(f"{unit:6s} {x0:9.1f} {y0:9.1f} {x1:9.1f} {y1:9.1f} {area / 1e6:7.2f} mm2 {use:5.2f}", file=sys.stderr)
     print(f"die {die[0]:.2f} x {die[1]:.2f} um, {die[0] * die[1] / 1e6:.1f} mm2", file=sys.stderr)
