@@ -139,7 +139,8 @@ report_estimate -path_count 4 > $out/estimate.rpt
 # report_checks times the same whole netlist with longer wires and no repair
 # buffers, so it lists the other whole-block paths with a lower slack than
 # FLOW-040 gives. report_estimate adds the module-local paths of the estimate.
-# Each row is the worst path of its family (indexes taken out of both ends).
+# Each row is the worst path of its family (indexes taken out of both ends),
+# and the paths of the estimate and of report_checks are ranked apart.
 set latest_count 20
 set whole_count  20000
 
@@ -229,7 +230,40 @@ proc write_latest {top out log count whole_count} {
     error "synth.tcl: estimate.rpt holds no path"
   }
 
-  # Worst path of each family
+  # Worst path of each family, in two lists because the two timings differ
+  set estimate_rows {}
+  set report_rows {}
+  foreach row $rows {
+    if {[lindex $row 1] eq "whole, report"} {
+      lappend report_rows $row
+    } else {
+      lappend estimate_rows $row
+    }
+  }
+  set estimate_latest [latest_families $estimate_rows $count]
+  set report_latest [latest_families $report_rows $count]
+
+  set channel [open $out/latest.rpt w]
+  puts $channel [format "%-24s %s" "estimate slack" $estimate_slack]
+  puts $channel [format "%-24s %s" "estimate path kind" $estimate_kind]
+  puts $channel [format "%-24s %s" "estimate path start" $estimate_start]
+  puts $channel [format "%-24s %s" "estimate path end" $estimate_end]
+  puts $channel [format "%-24s %s" "same path, report" $repeat_slack]
+  puts $channel [format "%-24s %s" "whole-block paths" $whole_rows]
+  puts $channel [format "%-24s %s" "module-local paths" $module_rows]
+  puts $channel ""
+  puts $channel "Latest paths of the estimate"
+  set kinds [write_families $channel $estimate_latest]
+  puts $channel ""
+  puts $channel "Latest paths of the timing report"
+  write_families $channel $report_latest
+  close $channel
+  return [format "%d of the estimate (%d whole-block, %d module-local, least slack %.4f), %d of the report (least slack %.4f)" \
+            [llength $estimate_latest] [dict get $kinds whole] [dict get $kinds module] [lindex $estimate_latest 0 0] \
+            [llength $report_latest] [lindex $report_latest 0 0]]
+}
+
+proc latest_families {rows count} {
   set seen [dict create]
   set latest {}
   foreach row [lsort -real -index 0 $rows] {
@@ -247,29 +281,21 @@ proc write_latest {top out log count whole_count} {
   if {[llength $latest] == 0} {
     error "synth.tcl: no latest path"
   }
+  return $latest
+}
 
-  set channel [open $out/latest.rpt w]
-  puts $channel [format "%-24s %s" "estimate slack" $estimate_slack]
-  puts $channel [format "%-24s %s" "estimate path kind" $estimate_kind]
-  puts $channel [format "%-24s %s" "estimate path start" $estimate_start]
-  puts $channel [format "%-24s %s" "estimate path end" $estimate_end]
-  puts $channel [format "%-24s %s" "same path, report" $repeat_slack]
-  puts $channel [format "%-24s %s" "whole-block paths" $whole_rows]
-  puts $channel [format "%-24s %s" "module-local paths" $module_rows]
-  puts $channel ""
-  puts $channel [format "%4s  %9s  %-15s  %-28s  %s" rank slack kind module "start / end"]
+proc write_families {channel rows} {
+  puts $channel [format "%4s  %9s  %-16s  %-28s  %s" rank slack kind module "start / end"]
   set rank 0
   set kinds [dict create whole 0 module 0]
-  foreach row $latest {
+  foreach row $rows {
     lassign $row slack kind module start end
     incr rank
     dict incr kinds [lindex [split $kind ,] 0]
-    puts $channel [format "%4d  %9.4f  %-15s  %-28s  %s" $rank $slack $kind $module [register_of $start]]
-    puts $channel [format "%4s  %9s  %-15s  %-28s  %s" "" "" "" "" [register_of $end]]
+    puts $channel [format "%4d  %9.4f  %-16s  %-28s  %s" $rank $slack $kind $module [register_of $start]]
+    puts $channel [format "%4s  %9s  %-16s  %-28s  %s" "" "" "" "" [register_of $end]]
   }
-  close $channel
-  return [format "%d paths, %d whole-block, %d module-local, least slack %.4f" \
-            [llength $latest] [dict get $kinds whole] [dict get $kinds module] [lindex $latest 0 0]]
+  return $kinds
 }
 
 # ----------------------------------------------------------------------------
