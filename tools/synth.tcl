@@ -186,13 +186,14 @@ proc write_latest {top out log count whole_count} {
   }
   set estimate_kind [expr {[string match "*timing of the whole*" $note] ? "whole" : "module"}]
 
-  report_checks -from $estimate_start -to $estimate_end -format end > $out/latest_estimate.rpt
+  # A macro's output pin is no start for report_checks, so only the end is named
+  report_checks -to $estimate_end -format end > $out/latest_estimate.rpt
   set repeat_slack none
   foreach line [read_lines $out/latest_estimate.rpt] {
     regexp {^Endpoint \S+, slack (\S+),} $line -> repeat_slack
   }
   if {$repeat_slack eq "none"} {
-    error "synth.tcl: report_checks did not time the path of FLOW-046"
+    error "synth.tcl: report_checks did not time the end of FLOW-046"
   }
 
   # Whole block
@@ -248,7 +249,7 @@ proc write_latest {top out log count whole_count} {
   puts $channel [format "%-24s %s" "estimate path kind" $estimate_kind]
   puts $channel [format "%-24s %s" "estimate path start" $estimate_start]
   puts $channel [format "%-24s %s" "estimate path end" $estimate_end]
-  puts $channel [format "%-24s %s" "same path, report" $repeat_slack]
+  puts $channel [format "%-24s %s" "same end, report" $repeat_slack]
   puts $channel [format "%-24s %s" "whole-block paths" $whole_rows]
   puts $channel [format "%-24s %s" "module-local paths" $module_rows]
   puts $channel ""
