@@ -169,15 +169,17 @@ mutants:
 # ----------------------------------------------------------------------------
 # Synthesis, outside the per-landing CI
 # ----------------------------------------------------------------------------
-# The whole block is synthesized in the floorplan that its layout would start
-# from. SYNTH_FLOORPLAN= on the command line leaves it out.
-FLOORPLAN_DEF = $(BUILD)/floorplan/$(TOP).def
+# The floorplan of the top is written for every run of the whole block, and
+# FLOORPLAN=1 synthesizes in it. It is off by default because the run in it
+# took 12.9 GB and missed the clock by more than the run without it.
+FLOORPLAN     ?=
+FLOORPLAN_DEF  = $(BUILD)/floorplan/$(TOP).def
 
 $(FLOORPLAN_DEF): syn/floorplan.py
 	@mkdir -p $(@D)
 	$(PYTHON) syn/floorplan.py $@
 
-synth synth-min: SYNTH_FLOORPLAN ?= $(FLOORPLAN_DEF)
+synth synth-min: SYNTH_FLOORPLAN ?= $(if $(FLOORPLAN),$(FLOORPLAN_DEF))
 
 synth: $(FLOORPLAN_DEF)
 	$(call SYNTH_MODULE,$(TOP))
