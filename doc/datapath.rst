@@ -179,6 +179,14 @@ in the buffer in the next cycle, behind the samples already there. When the base
 never loaded, which only happens on a channel that no beam needs, that
 sample is skipped.
 
+Each channel registers the written and lost conditions of its load word one
+cycle ahead. The delay buffer sends W and G of the next cycle to every
+channel, and the channel evaluates them for the word that L holds, the word
+after it and the word of a restart, then keeps the one that L moves to. The
+conditions in a read slot are therefore exactly those above, and the
+subtraction and the wires from the ring counter lie outside the loop that
+moves L.
+
 Because a sample is read at most 23 entries ahead of the base, a sample that
 the front takes with a lag of at most 2,040 samples (the count of samples
 received minus s) is never lost. A lag of more than 2,088 samples at the first
@@ -229,6 +237,9 @@ next line, with R = F = 0, b0 = min over beams of ``i_next_ptr`` and L =
 * The cycle after a start beat that the windows do not belong to is
   presented without a matching preload. The bases then come from the start
   beat's own ``i_ptr`` and ``i_line_ts``.
+
+The load index L of each channel is formed when the bases are kept, so a
+restart takes it from a register.
 
 The windows belong to a line when its ``i_line_ts`` equals the timestamp of
 the restart. When the next line's samples are already in the ring, its start

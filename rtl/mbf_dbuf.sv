@@ -63,6 +63,8 @@ module mbf_dbuf
   timestamp_t                        pending_index_r;
   timestamp_t                        ring_count_r;
   logic       [       RING_ADDR_W:0] ring_fill_r;
+  timestamp_t                        ring_count_nxt;
+  logic       [       RING_ADDR_W:0] ring_fill_nxt;
   logic                              commit;
   logic                              write_slot;
   logic                              write;
@@ -71,6 +73,18 @@ module mbf_dbuf
   assign write_slot = (slot_r == '0);
   assign write      = write_slot && pending_r;
 
+  // The channels take the count and fill of the next cycle
+  always_comb begin
+    ring_count_nxt = ring_count_r;
+    ring_fill_nxt  = ring_fill_r;
+    if (write) begin
+      ring_count_nxt = pending_index_r + timestamp_t'(RING_WORD_SAMPLES);
+      if (ring_fill_r != (RING_ADDR_W + 1)'(RING_DEPTH)) begin
+        ring_fill_nxt = ring_fill_r + (RING_ADDR_W + 1)'(RING_WORD_SAMPLES);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_r       <= '0;
@@ -78,14 +92,10 @@ module mbf_dbuf
       ring_count_r <= '0;
       ring_fill_r  <= '0;
     end else begin
-      slot_r    <= slot_r + 1'b1;
-      pending_r <= commit || (pending_r && !write);
-      if (write) begin
-        ring_count_r <= pending_index_r + timestamp_t'(RING_WORD_SAMPLES);
-        if (ring_fill_r != (RING_ADDR_W + 1)'(RING_DEPTH)) begin
-          ring_fill_r <= ring_fill_r + (RING_ADDR_W + 1)'(RING_WORD_SAMPLES);
-        end
-      end
+      slot_r       <= slot_r + 1'b1;
+      pending_r    <= commit || (pending_r && !write);
+      ring_count_r <= ring_count_nxt;
+      ring_fill_r  <= ring_fill_nxt;
     end
   end
 
@@ -112,6 +122,7 @@ module mbf_dbuf
   logic                          capture_valid_r;
   timestamp_t                    capture_ts_r;
   ptr_t       [NUM_CHANNELS-1:0] capture_base_r;
+  timestamp_t [NUM_CHANNELS-1:0] capture_index_r;
 
   assign front_line = i_front_valid && !i_front_marker.token;
   assign line_match = window_valid_r && (window_ts_r == i_line_ts);
@@ -139,7 +150,9 @@ module mbf_dbuf
   // Next-line capture
   // ==========================================================================
   // The bases come from the preload port. A start beat that finds no capture
-  // of its own line supplies them from the front instead.
+  // of its own line supplies them from the front instead. The absolute index
+  // of each base is formed here, so no sum lies between the capture and the
+  // load position of a channel.
   function automatic ptr_t lower(ptr_t first, ptr_t second);
     return (first < second) ? first : second;
   endfunction
@@ -160,12 +173,21 @@ module mbf_dbuf
     end
   end
 
+  ptr_t [NUM_CHANNELS-1:0] capture_base;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      capture_base[c] = lower(lower(capture_ptr[c][0], capture_ptr[c][1]),
+                              lower(capture_ptr[c][2], capture_ptr[c][3]));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (capture) begin
       capture_ts_r <= capture_ts;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        capture_base_r[c] <= lower(lower(capture_ptr[c][0], capture_ptr[c][1]),
-                                   lower(capture_ptr[c][2], capture_ptr[c][3]));
+        capture_base_r[c]  <= capture_base[c];
+        capture_index_r[c] <= capture_ts + timestamp_t'(capture_base[c]);
       end
     end
   end
@@ -201,26 +223,26 @@ module mbf_dbuf
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
     mbf_dbuf_chan u_chan (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_sample_valid (i_valid),
-        .i_sample_lane  (i_index[LANE_W-1:0]),
-        .i_sample       (i_samples[c]),
-        .i_write        (write),
-        .i_write_addr   (pending_addr_r),
-        .i_read_slot    (!write_slot),
-        .i_ring_count   (ring_count_r),
-        .i_ring_fill    (ring_fill_r),
-        .i_restart      (restart),
-        .i_restart_base (capture_base_r[c]),
-        .i_restart_index(capture_ts_r + timestamp_t'(capture_base_r[c])),
-        .i_shift_enable (shift_enable),
-        .i_ptr          (i_ptr[c]),
-        .i_need         (need[c]),
-        .o_ready        (channel_ready[c]),
-        .o_sample       (selected[c]),
-        .o_lost         (lost[c]),
-        .o_window_error (window_error[c])
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_sample_valid   (i_valid),
+        .i_sample_lane    (i_index[LANE_W-1:0]),
+        .i_sample         (i_samples[c]),
+        .i_write          (write),
+        .i_write_addr     (pending_addr_r),
+        .i_read_slot      (!write_slot),
+        .i_ring_count_next(ring_count_nxt),
+        .i_ring_fill_next (ring_fill_nxt),
+        .i_restart        (restart),
+        .i_restart_base   (capture_base_r[c]),
+        .i_restart_index  (capture_index_r[c]),
+        .i_shift_enable   (shift_enable),
+        .i_ptr            (i_ptr[c]),
+        .i_need           (need[c]),
+        .o_ready          (channel_ready[c]),
+        .o_sample         (selected[c]),
+        .o_lost           (lost[c]),
+        .o_window_error   (window_error[c])
     );
   end
 

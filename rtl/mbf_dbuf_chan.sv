@@ -14,8 +14,8 @@ module mbf_dbuf_chan
     input  logic                                            i_write,
     input  logic         [            RING_WORD_ADDR_W-1:0] i_write_addr,
     input  logic                                            i_read_slot,
-    input  timestamp_t                                      i_ring_count,
-    input  logic         [                   RING_ADDR_W:0] i_ring_fill,
+    input  timestamp_t                                      i_ring_count_next,
+    input  logic         [                   RING_ADDR_W:0] i_ring_fill_next,
     // Window restart for a new line
     input  logic                                            i_restart,
     input  ptr_t                                            i_restart_base,
@@ -48,6 +48,11 @@ module mbf_dbuf_chan
     ring_sample_t sample;
   } entry_t;
 
+  typedef struct packed {
+    logic written;
+    logic lost;
+  } ring_state_t;
+
   // ==========================================================================
   // Word assembly
   // ==========================================================================
@@ -70,32 +75,60 @@ module mbf_dbuf_chan
   // ==========================================================================
   // Ring read request
   // ==========================================================================
-  timestamp_t                      load_r;
-  logic       [        FILL_W-1:0] fill_r;
-  logic       [        FILL_W-1:0] reserve_r;
-  ptr_t                            base_r;
-  logic                            read_pending_r;
-  logic       [        LANE_W-1:0] read_lane_r;
-  logic                            read_lost_r;
-  pos_t                            read_offset_r;
-  entry_t     [BUFFER_SAMPLES-1:0] buffer_r;
+  timestamp_t                       load_r;
+  logic        [        FILL_W-1:0] fill_r;
+  logic        [        FILL_W-1:0] reserve_r;
+  ptr_t                             base_r;
+  logic                             read_pending_r;
+  logic        [        LANE_W-1:0] read_lane_r;
+  logic                             read_lost_r;
+  pos_t                             read_offset_r;
+  entry_t      [BUFFER_SAMPLES-1:0] buffer_r;
+  ring_state_t                      ring_state_r;
 
-  timestamp_t                      word_index;
-  timestamp_t                      ring_distance;
-  logic                            word_written;
-  logic                            word_lost;
-  logic       [       COUNT_W-1:0] request_count;
-  logic                            request_space;
-  logic                            request;
+  timestamp_t                       word_index;
+  logic                             word_written;
+  logic                             word_lost;
+  logic        [       COUNT_W-1:0] request_count;
+  logic                             request_space;
+  logic                             request;
 
   assign word_index = {load_r[TIME_W-1:LANE_W], LANE_W'(0)};
-  assign ring_distance = i_ring_count - word_index;
-  assign word_written = !ring_distance[TIME_W-1] && (ring_distance != '0);
-  assign word_lost = !ring_distance[TIME_W-1] && (ring_distance > timestamp_t'(i_ring_fill));
+  assign word_written = ring_state_r.written;
+  assign word_lost = ring_state_r.lost;
   assign request_count = COUNT_W'(RING_WORD_SAMPLES) - COUNT_W'(load_r[LANE_W-1:0]);
   assign request_space = ((FILL_W + 1)'(reserve_r) + (FILL_W + 1)'(request_count))
                       <= (FILL_W + 1)'(BUFFER_SAMPLES);
   assign request = i_read_slot && !i_restart && word_written && request_space;
+
+  // ==========================================================================
+  // Ring state of the next load word
+  // ==========================================================================
+  // The ring count and fill arrive as their values of the next cycle, and the
+  // state of every word that the load position can move to is registered
+  // here. The long subtraction and the wires from the ring counter then stay
+  // out of the load loop, which only selects a registered state.
+  function automatic ring_state_t state_of(timestamp_t word, timestamp_t count,
+                                           logic [RING_ADDR_W:0] fill);
+    timestamp_t  ahead;
+    ring_state_t state;
+    ahead         = count - word;
+    state.written = !ahead[TIME_W-1] && (ahead != '0);
+    state.lost    = !ahead[TIME_W-1] && (ahead > timestamp_t'(fill));
+    return state;
+  endfunction
+
+  timestamp_t  next_word_index;
+  timestamp_t  restart_word_index;
+  ring_state_t state_held;
+  ring_state_t state_next_word;
+  ring_state_t state_restart;
+
+  assign next_word_index = word_index + timestamp_t'(RING_WORD_SAMPLES);
+  assign restart_word_index = {i_restart_index[TIME_W-1:LANE_W], LANE_W'(0)};
+  assign state_held = state_of(word_index, i_ring_count_next, i_ring_fill_next);
+  assign state_next_word = state_of(next_word_index, i_ring_count_next, i_ring_fill_next);
+  assign state_restart = state_of(restart_word_index, i_ring_count_next, i_ring_fill_next);
 
   // ==========================================================================
   // Ring macro
@@ -148,6 +181,7 @@ module mbf_dbuf_chan
   pos_t                                 fill_shifted;
   pos_t                                 reserve_step;
   logic                                 skip;
+  logic                                 word_step;
   entry_t       [     BUFFER_SAMPLES:0] held;
   entry_t       [   BUFFER_SAMPLES-1:0] buffer_nxt;
 
@@ -159,6 +193,7 @@ module mbf_dbuf_chan
   assign reserve_step = pos_t'(reserve_r) + (request ? pos_t'(request_count) : pos_t'(0))
                       - pos_t'(shift);
   assign skip = reserve_step < 0;
+  assign word_step = request || (skip && (load_r[LANE_W-1:0] == LANE_W'(RING_WORD_SAMPLES - 1)));
 
   for (genvar i = 0; i < BUFFER_SAMPLES; i++) begin : g_entry
     pos_t lane_pos;
@@ -200,12 +235,21 @@ module mbf_dbuf_chan
       read_lane_r    <= '0;
       read_lost_r    <= 1'b0;
       read_offset_r  <= '0;
+      ring_state_r   <= '0;
     end else begin
       read_pending_r <= request;
       if (request) begin
         read_lane_r   <= load_r[LANE_W-1:0];
         read_lost_r   <= word_lost;
         read_offset_r <= pos_t'(reserve_r) - pos_t'(shift) - pos_t'(load_r[LANE_W-1:0]);
+      end
+
+      if (i_restart) begin
+        ring_state_r <= state_restart;
+      end else if (word_step) begin
+        ring_state_r <= state_next_word;
+      end else begin
+        ring_state_r <= state_held;
       end
 
       if (i_restart) begin
@@ -217,7 +261,7 @@ module mbf_dbuf_chan
         base_r <= base_r + ptr_t'(shift);
 
         if (request) begin
-          load_r <= word_index + timestamp_t'(RING_WORD_SAMPLES);
+          load_r <= next_word_index;
         end else if (skip) begin
           load_r <= load_r + 1'b1;
         end
@@ -312,15 +356,38 @@ module mbf_dbuf_chan
       loaded && (land_offset + pos_t'(read_lane_r) >= 0)
       |-> land_offset + pos_t'(read_lane_r) == fill_shifted);
 
+  // Ring count and fill of this cycle, kept for the checks only
+  timestamp_t                 ring_count_r;
+  logic       [RING_ADDR_W:0] ring_fill_r;
+  timestamp_t                 ring_distance;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_count_r <= '0;
+      ring_fill_r  <= '0;
+    end else begin
+      ring_count_r <= i_ring_count_next;
+      ring_fill_r  <= i_ring_fill_next;
+    end
+  end
+
+  assign ring_distance = ring_count_r - word_index;
+
+  // The registered state is that of the load word against this cycle's ring
+  a_ring_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_state_r == state_of(
+      word_index, ring_count_r, ring_fill_r
+  ));
+
   // A word outside the ring is marked, and no word is read before it is written
   a_ring_inside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       request |-> !ring_distance[TIME_W-1] && (ring_distance != '0)
-               && ((ring_distance <= timestamp_t'(i_ring_fill)) || word_lost));
+               && ((ring_distance <= timestamp_t'(ring_fill_r)) || word_lost));
 
   a_fill_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_ring_fill <= (RING_ADDR_W + 1)'(RING_DEPTH));
+      ring_fill_r <= (RING_ADDR_W + 1)'(RING_DEPTH));
 
   for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_check
     // The base never passes a pointer, so it never decreases
