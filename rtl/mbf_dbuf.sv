@@ -152,18 +152,34 @@ module mbf_dbuf
   // The bases come from the preload port. A start beat that finds no capture
   // of its own line supplies them from the front instead. The absolute index
   // of each base is formed here, so no sum lies between the capture and the
-  // load position of a channel.
-  function automatic ptr_t lower(ptr_t first, ptr_t second);
+  // load position of a channel. Both sources are summed apart and chosen
+  // last, to keep the preload valid off the comparators and adders.
+  function automatic ptr_t lowest(ptr_t [NUM_BEAMS-1:0] ptr);
+    ptr_t first;
+    ptr_t second;
+    first  = (ptr[0] < ptr[1]) ? ptr[0] : ptr[1];
+    second = (ptr[2] < ptr[3]) ? ptr[2] : ptr[3];
     return (first < second) ? first : second;
   endfunction
 
-  logic                                         capture;
-  timestamp_t                                   capture_ts;
-  ptr_t       [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] capture_ptr;
+  logic                          capture;
+  timestamp_t                    capture_ts;
+  ptr_t       [NUM_CHANNELS-1:0] preload_base;
+  ptr_t       [NUM_CHANNELS-1:0] front_base;
+  timestamp_t [NUM_CHANNELS-1:0] preload_index;
+  timestamp_t [NUM_CHANNELS-1:0] front_index;
 
-  assign capture     = i_next_valid || unmatched_start;
-  assign capture_ts  = i_next_valid ? i_next_ts : i_line_ts;
-  assign capture_ptr = i_next_valid ? i_next_ptr : i_ptr;
+  assign capture    = i_next_valid || unmatched_start;
+  assign capture_ts = i_next_valid ? i_next_ts : i_line_ts;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      preload_base[c]  = lowest(i_next_ptr[c]);
+      front_base[c]    = lowest(i_ptr[c]);
+      preload_index[c] = i_next_ts + timestamp_t'(preload_base[c]);
+      front_index[c]   = i_line_ts + timestamp_t'(front_base[c]);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -173,21 +189,12 @@ module mbf_dbuf
     end
   end
 
-  ptr_t [NUM_CHANNELS-1:0] capture_base;
-
-  always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      capture_base[c] = lower(lower(capture_ptr[c][0], capture_ptr[c][1]),
-                              lower(capture_ptr[c][2], capture_ptr[c][3]));
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (capture) begin
       capture_ts_r <= capture_ts;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        capture_base_r[c]  <= capture_base[c];
-        capture_index_r[c] <= capture_ts + timestamp_t'(capture_base[c]);
+        capture_base_r[c]  <= i_next_valid ? preload_base[c] : front_base[c];
+        capture_index_r[c] <= i_next_valid ? preload_index[c] : front_index[c];
       end
     end
   end

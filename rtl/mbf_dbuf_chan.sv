@@ -125,6 +125,14 @@ module mbf_dbuf_chan
   ring_state_t state_restart;
 
   assign next_word_index = word_index + timestamp_t'(RING_WORD_SAMPLES);
+
+  // Load position after a skipped sample, chosen from registered terms so
+  // that the late step never drives a carry chain
+  timestamp_t load_skip;
+
+  assign load_skip = (load_r[LANE_W-1:0] == LANE_W'(RING_WORD_SAMPLES - 1)) ? next_word_index
+                   : {load_r[TIME_W-1:LANE_W], load_r[LANE_W-1:0] + LANE_W'(1)};
+
   assign restart_word_index = {i_restart_index[TIME_W-1:LANE_W], LANE_W'(0)};
   assign state_held = state_of(word_index, i_ring_count_next, i_ring_fill_next);
   assign state_next_word = state_of(next_word_index, i_ring_count_next, i_ring_fill_next);
@@ -192,7 +200,7 @@ module mbf_dbuf_chan
   assign fill_shifted = pos_t'(fill_r) - pos_t'(shift);
   assign reserve_step = pos_t'(reserve_r) + (request ? pos_t'(request_count) : pos_t'(0))
                       - pos_t'(shift);
-  assign skip = reserve_step < 0;
+  assign skip = shift && !request && (reserve_r == '0);
   assign word_step = request || (skip && (load_r[LANE_W-1:0] == LANE_W'(RING_WORD_SAMPLES - 1)));
 
   for (genvar i = 0; i < BUFFER_SAMPLES; i++) begin : g_entry
@@ -263,7 +271,7 @@ module mbf_dbuf_chan
         if (request) begin
           load_r <= next_word_index;
         end else if (skip) begin
-          load_r <= load_r + 1'b1;
+          load_r <= load_skip;
         end
 
         reserve_r <= skip ? '0 : reserve_step[FILL_W-1:0];
@@ -372,6 +380,12 @@ module mbf_dbuf_chan
   end
 
   assign ring_distance = ring_count_r - word_index;
+
+  // The skip and its load position are the reserve falling below zero and
+  // the next sample
+  a_skip_form :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (skip == (reserve_step < 0)) && (load_skip == load_r + 1'b1));
 
   // The registered state is that of the load word against this cycle's ring
   a_ring_state :
