@@ -471,6 +471,13 @@ module mbf_dbuf
   a_line_advance_matched :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance && front_line |-> line_match);
 
+  // Each restart index is the captured timestamp plus the channel's base
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_check
+    a_capture_index :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        capture_valid_r |-> capture_index_r[c] == capture_ts_r + timestamp_t'(capture_base_r[c]));
+  end
+
   a_outputs_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(out_valid_r && out_tap_valid_r));
 
