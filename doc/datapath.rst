@@ -238,9 +238,6 @@ next line, with R = F = 0, b0 = min over beams of ``i_next_ptr`` and L =
   presented without a matching preload. The bases then come from the start
   beat's own ``i_ptr`` and ``i_line_ts``.
 
-The load index L of each channel is formed when the bases are kept, so a
-restart takes it from a register.
-
 The windows belong to a line when its ``i_line_ts`` equals the timestamp of
 the restart. When the next line's samples are already in the ring, its start
 beat is ready at most 8 cycles after the previous line's last beat was taken

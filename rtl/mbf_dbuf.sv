@@ -122,7 +122,6 @@ module mbf_dbuf
   logic                          capture_valid_r;
   timestamp_t                    capture_ts_r;
   ptr_t       [NUM_CHANNELS-1:0] capture_base_r;
-  timestamp_t [NUM_CHANNELS-1:0] capture_index_r;
 
   assign front_line = i_front_valid && !i_front_marker.token;
   assign line_match = window_valid_r && (window_ts_r == i_line_ts);
@@ -150,36 +149,18 @@ module mbf_dbuf
   // Next-line capture
   // ==========================================================================
   // The bases come from the preload port. A start beat that finds no capture
-  // of its own line supplies them from the front instead. The absolute index
-  // of each base is formed here, so no sum lies between the capture and the
-  // load position of a channel. Both sources are summed apart and chosen
-  // last, to keep the preload valid off the comparators and adders.
-  function automatic ptr_t lowest(ptr_t [NUM_BEAMS-1:0] ptr);
-    ptr_t first;
-    ptr_t second;
-    first  = (ptr[0] < ptr[1]) ? ptr[0] : ptr[1];
-    second = (ptr[2] < ptr[3]) ? ptr[2] : ptr[3];
+  // of its own line supplies them from the front instead.
+  function automatic ptr_t lower(ptr_t first, ptr_t second);
     return (first < second) ? first : second;
   endfunction
 
-  logic                          capture;
-  timestamp_t                    capture_ts;
-  ptr_t       [NUM_CHANNELS-1:0] preload_base;
-  ptr_t       [NUM_CHANNELS-1:0] front_base;
-  timestamp_t [NUM_CHANNELS-1:0] preload_index;
-  timestamp_t [NUM_CHANNELS-1:0] front_index;
+  logic                                         capture;
+  timestamp_t                                   capture_ts;
+  ptr_t       [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] capture_ptr;
 
-  assign capture    = i_next_valid || unmatched_start;
-  assign capture_ts = i_next_valid ? i_next_ts : i_line_ts;
-
-  always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      preload_base[c]  = lowest(i_next_ptr[c]);
-      front_base[c]    = lowest(i_ptr[c]);
-      preload_index[c] = i_next_ts + timestamp_t'(preload_base[c]);
-      front_index[c]   = i_line_ts + timestamp_t'(front_base[c]);
-    end
-  end
+  assign capture     = i_next_valid || unmatched_start;
+  assign capture_ts  = i_next_valid ? i_next_ts : i_line_ts;
+  assign capture_ptr = i_next_valid ? i_next_ptr : i_ptr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -193,8 +174,8 @@ module mbf_dbuf
     if (capture) begin
       capture_ts_r <= capture_ts;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        capture_base_r[c]  <= i_next_valid ? preload_base[c] : front_base[c];
-        capture_index_r[c] <= i_next_valid ? preload_index[c] : front_index[c];
+        capture_base_r[c] <= lower(lower(capture_ptr[c][0], capture_ptr[c][1]),
+                                   lower(capture_ptr[c][2], capture_ptr[c][3]));
       end
     end
   end
@@ -242,7 +223,7 @@ module mbf_dbuf
         .i_ring_fill_next (ring_fill_nxt),
         .i_restart        (restart),
         .i_restart_base   (capture_base_r[c]),
-        .i_restart_index  (capture_index_r[c]),
+        .i_restart_index  (capture_ts_r + timestamp_t'(capture_base_r[c])),
         .i_shift_enable   (shift_enable),
         .i_ptr            (i_ptr[c]),
         .i_need           (need[c]),
@@ -470,13 +451,6 @@ module mbf_dbuf
 
   a_line_advance_matched :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance && front_line |-> line_match);
-
-  // Each restart index is the captured timestamp plus the channel's base
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_check
-    a_capture_index :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        capture_valid_r |-> capture_index_r[c] == capture_ts_r + timestamp_t'(capture_base_r[c]));
-  end
 
   a_outputs_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(out_valid_r && out_tap_valid_r));
