@@ -184,6 +184,14 @@ in the buffer in the next cycle, behind the samples already there. When the base
 never loaded, which only happens on a channel that no beam needs, that
 sample is skipped.
 
+Each channel registers the written and lost conditions of its load word one
+cycle ahead. The delay buffer sends W and G of the next cycle to every
+channel, and the channel evaluates them for the word that L holds, the word
+after it and the word of a restart, then keeps the one that L moves to. The
+conditions in a read slot are therefore exactly those above, and the
+subtraction and the wires from the ring counter lie outside the loop that
+moves L.
+
 Because a sample is read at most 23 entries ahead of the base, a sample that
 the front takes with a lag of at most 2,040 samples (the count of samples
 received minus s) is never lost. A lag of more than 2,088 samples at the first
