@@ -314,6 +314,8 @@ module mbf_regs
   bank_set_t                  settled_active;
   bank_set_t                  settled_pending;
   logic                       table_locked;
+  logic                       line_locked;
+  logic                       geo_locked;
   logic                       write_error;
   logic                       error;
 
@@ -363,6 +365,14 @@ module mbf_regs
   assign table_locked = (table_bank == settled_active[table_id]) || settled_pending[table_id]
       || in_use_r[table_id][table_bank];
 
+  // Memory writes take the port from these narrow checks, which stay off the
+  // value checks of PWDATA and PSTRB. For a memory address every other check
+  // passes, so they agree with the full check (a_ram_req_checked).
+  assign line_locked = (i_paddr[15] == settled_active[TABLE_LINE])
+      || settled_pending[TABLE_LINE] || in_use_r[TABLE_LINE][i_paddr[15]];
+  assign geo_locked = (i_paddr[12] == settled_active[TABLE_GEOM])
+      || settled_pending[TABLE_GEOM] || in_use_r[TABLE_GEOM][i_paddr[12]];
+
   assign write_error = in_csr ? (csr_read_only || (csr_static && enable_r) || csr_bad_value)
       : (in_table && table_locked);
 
@@ -372,7 +382,8 @@ module mbf_regs
   // Transfer control
   // --------------------------------------------------------------------------
   logic                  open_cycle;
-  logic                  ram_req;
+  logic                  line_req;
+  logic                  geo_req;
   logic                  ram_gnt;
   logic [APB_DATA_W-1:0] ram_rdata;
   logic                  live_r;
@@ -402,9 +413,12 @@ module mbf_regs
 
   // Memory writes may take the port in the setup cycle. The memories are not
   // reset, so no request is made from the first reset edge until the cycle
-  // after reset ends.
-  assign ram_req = live_r && open_cycle && in_ram && !error
-      && (i_pwrite || (access && !read_wait_r));
+  // after reset ends. Each memory gets its own request, because a shared one
+  // would put the geometry decode in front of the line-table grant.
+  assign line_req = live_r && open_cycle && in_line
+      && (i_pwrite ? !line_locked : (access && !read_wait_r));
+  assign geo_req = live_r && open_cycle && geo_element_hit
+      && (i_pwrite ? !geo_locked : (access && !read_wait_r));
 
   always_comb begin
     pready_nxt    = 1'b0;
@@ -673,9 +687,9 @@ module mbf_regs
   mbf_regs_ram u_ram (
       .i_clk                 (i_clk),
       .i_rst_n               (i_rst_n),
-      .i_apb_req             (ram_req),
+      .i_apb_line_req        (line_req),
+      .i_apb_geo_req         (geo_req),
       .i_apb_we              (i_pwrite),
-      .i_apb_geo             (in_geo),
       .i_apb_word_addr       (i_paddr[15:2]),
       .i_apb_wdata           (i_pwdata),
       .i_apb_strb            (i_pstrb),
@@ -764,6 +778,15 @@ module mbf_regs
   a_commit_in_access :
   assert property (p_commit_in_access)
   else $error("mbf_regs: register write landed outside its access phase");
+
+  property p_ram_req_checked;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    !(line_req && geo_req) && ((line_req || geo_req)
+        == (live_r && open_cycle && in_ram && !error && (i_pwrite || (access && !read_wait_r))));
+  endproperty
+  a_ram_req_checked :
+  assert property (p_ram_req_checked)
+  else $error("mbf_regs: memory request disagrees with the transfer checks");
 
   property p_swap_apply_pending;
     @(posedge i_clk) disable iff (!i_rst_n) (i_swap_apply & ~pending_r) == '0;

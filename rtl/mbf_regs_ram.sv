@@ -8,9 +8,9 @@ module mbf_regs_ram
     input  logic                               i_clk,
     input  logic                               i_rst_n,
     // Register-bus access, data one cycle after the grant
-    input  logic                               i_apb_req,
+    input  logic                               i_apb_line_req,
+    input  logic                               i_apb_geo_req,
     input  logic                               i_apb_we,
-    input  logic                               i_apb_geo,
     input  logic        [          13:0]       i_apb_word_addr,
     input  logic        [APB_DATA_W-1:0]       i_apb_wdata,
     input  logic        [           3:0]       i_apb_strb,
@@ -58,7 +58,8 @@ module mbf_regs_ram
   // --------------------------------------------------------------------------
   // Address fields
   // --------------------------------------------------------------------------
-  logic                        apb_bank;
+  logic                        apb_line_bank;
+  logic                        apb_geo_bank;
   line_index_t                 apb_index;
   logic        [          3:0] apb_word;
   logic                        apb_half;
@@ -67,13 +68,14 @@ module mbf_regs_ram
   logic        [          1:0] apb_field;
   logic        [         31:0] strobe_mask;
 
-  assign apb_bank    = i_apb_geo ? i_apb_word_addr[10] : i_apb_word_addr[13];
-  assign apb_index   = i_apb_word_addr[12:5];
-  assign apb_word    = i_apb_word_addr[4:1];
-  assign apb_half    = i_apb_word_addr[0];
-  assign apb_slot    = i_apb_word_addr[9:2];
-  assign apb_element = apb_slot - 8'd1;
-  assign apb_field   = i_apb_word_addr[1:0];
+  assign apb_line_bank = i_apb_word_addr[13];
+  assign apb_geo_bank  = i_apb_word_addr[10];
+  assign apb_index     = i_apb_word_addr[12:5];
+  assign apb_word      = i_apb_word_addr[4:1];
+  assign apb_half      = i_apb_word_addr[0];
+  assign apb_slot      = i_apb_word_addr[9:2];
+  assign apb_element   = apb_slot - 8'd1;
+  assign apb_field     = i_apb_word_addr[1:0];
 
   always_comb begin
     for (int b = 0; b < 4; b++) begin
@@ -105,8 +107,8 @@ module mbf_regs_ram
   // asks, granted or not, which keeps the sequencer's held words valid.
   assign o_lt_gnt = i_lt_req;
   assign o_seq_lt_gnt = i_seq_lt_req && !i_lt_req;
-  assign lt_apb_gnt = i_apb_req && !i_apb_geo && !i_seq_lt_req
-      && !(o_lt_gnt && (i_lt_bank == apb_bank)) && !(word0_write && i_lt_req);
+  assign lt_apb_gnt = i_apb_line_req && !i_seq_lt_req
+      && !(o_lt_gnt && (i_lt_bank == apb_line_bank)) && !(word0_write && i_lt_req);
   // A register access to the line table that has waited four cycles makes
   // the sequencer pause its reads, so that a trigger storm cannot hold the
   // register bus past its wait-state bound.
@@ -115,7 +117,7 @@ module mbf_regs_ram
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       apb_wait_r <= '0;
-    end else if (i_apb_req && !i_apb_geo && !lt_apb_gnt) begin
+    end else if (i_apb_line_req && !lt_apb_gnt) begin
       apb_wait_r <= (apb_wait_r == SEQ_YIELD_WAIT) ? apb_wait_r : apb_wait_r + 1'b1;
     end else begin
       apb_wait_r <= '0;
@@ -132,7 +134,7 @@ module mbf_regs_ram
     logic apb_hit;
 
     assign delay_hit = o_lt_gnt && (i_lt_bank == 1'(b));
-    assign apb_hit   = lt_apb_gnt && (apb_bank == 1'(b));
+    assign apb_hit   = lt_apb_gnt && (apb_line_bank == 1'(b));
     assign lt_en[b]  = o_seq_lt_gnt || delay_hit || apb_hit;
     assign lt_we[b]  = apb_hit && i_apb_we;
 
@@ -247,9 +249,9 @@ module mbf_regs_ram
   logic [           ELEMENT_W-1:0] geo_element;
 
   assign o_geo_gnt   = i_geo_req;
-  assign geo_apb_gnt = i_apb_req && i_apb_geo && !i_geo_req;
+  assign geo_apb_gnt = i_apb_geo_req && !i_geo_req;
   assign geo_en      = o_geo_gnt || geo_apb_gnt;
-  assign geo_bank    = i_geo_req ? i_geo_bank : apb_bank;
+  assign geo_bank    = i_geo_req ? i_geo_bank : apb_geo_bank;
   assign geo_element = i_geo_req ? i_geo_element : apb_element;
   assign pos_addr    = {geo_bank, geo_element};
   assign normal_addr = {1'b0, geo_bank, geo_element};
@@ -331,9 +333,9 @@ module mbf_regs_ram
 
   always_ff @(posedge i_clk) begin
     if (o_apb_gnt) begin
-      apb_geo_r   <= i_apb_geo;
+      apb_geo_r   <= geo_apb_gnt;
       apb_half_r  <= apb_half;
-      apb_bank_r  <= apb_bank;
+      apb_bank_r  <= apb_line_bank;
       apb_field_r <= apb_field;
     end
   end
@@ -355,6 +357,13 @@ module mbf_regs_ram
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  property p_apb_req_excl;
+    @(posedge i_clk) disable iff (!i_rst_n) !(i_apb_line_req && i_apb_geo_req);
+  endproperty
+  a_apb_req_excl :
+  assert property (p_apb_req_excl)
+  else $error("mbf_regs_ram: register bus asked for both memories");
+
   property p_apb_lt_excl;
     @(posedge i_clk) disable iff (!i_rst_n) !(lt_apb_gnt && geo_apb_gnt);
   endproperty
