@@ -54,9 +54,9 @@ module mbf_apod_line
   logic [     REM_W-1:0] remainder_b;
   logic [    ROOT_W-1:0] root_a;
   logic [    ROOT_W-1:0] root_b;
-  logic [    BEAM_W-1:0] beam;
-
-  assign beam = BEAM_W'(count_r - 1'b1);
+  logic [     SIN_W-1:0] sin_r;
+  logic                  compute_r;
+  logic [    BEAM_W-1:0] beam_r;
 
   // Two digits of the restoring square root
   always_comb begin
@@ -86,10 +86,14 @@ module mbf_apod_line
       radicand_r  <= '0;
       remainder_r <= '0;
       root_r      <= '0;
+      sin_r       <= '0;
+      compute_r   <= 1'b0;
+      beam_r      <= '0;
     end else if (i_setup) begin
       running_r <= 1'b1;
       count_r   <= '0;
       ready_r   <= 1'b0;
+      compute_r <= 1'b0;
     end else if (running_r) begin
       count_r <= count_r + 1'b1;
       if (count_r == '0) begin
@@ -105,6 +109,16 @@ module mbf_apod_line
       if (count_r == LAST_COUNT) begin
         running_r <= 1'b0;
         ready_r   <= 1'b1;
+        sin_r     <= root_b[SIN_W-1:0];
+      end
+
+      // Beam of the next product
+      if (count_r == '0) begin
+        compute_r <= 1'b1;
+        beam_r    <= '0;
+      end else if (compute_r) begin
+        compute_r <= beam_r != BEAM_W'(NUM_BEAMS - 1);
+        beam_r    <= beam_r + 1'b1;
       end
     end
   end
@@ -112,27 +126,56 @@ module mbf_apod_line
   // --------------------------------------------------------------------------
   // Zone-0 focus offset and focus step per zone, one beam per cycle
   // --------------------------------------------------------------------------
+  // The products of one beam are registered here and written into the output
+  // registers a cycle later, because those outputs drive the pairs of the
+  // acceptance unit across the block. The last beam is written at count 5,
+  // two cycles before ready rises.
   logic signed [OFFSET_PRODUCT_W-1:0] offset_x;
   logic signed [OFFSET_PRODUCT_W-1:0] offset_z;
   logic signed [  STEP_PRODUCT_W-1:0] step_x;
   logic signed [  STEP_PRODUCT_W-1:0] step_z;
+  logic        [        OFFSET_W-1:0] offset_x_r;
+  logic        [        OFFSET_W-1:0] offset_z_r;
+  logic        [          STEP_W-1:0] step_x_r;
+  logic        [          STEP_W-1:0] step_z_r;
+  logic                               write_r;
+  logic        [          BEAM_W-1:0] write_beam_r;
 
-  assign offset_x = $signed({1'b0, depth_r}) * i_direction[beam].sin_v;
-  assign offset_z = $signed({1'b0, depth_r}) * i_direction[beam].cos_v;
-  assign step_x   = $signed({1'b0, i_step}) * i_direction[beam].sin_v;
-  assign step_z   = $signed({1'b0, i_step}) * i_direction[beam].cos_v;
+  assign offset_x = $signed({1'b0, depth_r}) * i_direction[beam_r].sin_v;
+  assign offset_z = $signed({1'b0, depth_r}) * i_direction[beam_r].cos_v;
+  assign step_x   = $signed({1'b0, i_step}) * i_direction[beam_r].sin_v;
+  assign step_z   = $signed({1'b0, i_step}) * i_direction[beam_r].cos_v;
 
   always_ff @(posedge i_clk) begin
-    if (running_r && count_r != '0 && count_r <= COUNT_W'(NUM_BEAMS)) begin
-      o_offset_x[beam] <= OFFSET_W'(offset_x >>> OFFSET_SHIFT);
-      o_offset_z[beam] <= OFFSET_W'(offset_z >>> OFFSET_SHIFT);
-      o_step_x[beam]   <= STEP_W'(step_x >>> STEP_SHIFT);
-      o_step_z[beam]   <= STEP_W'(step_z >>> STEP_SHIFT);
+    if (!i_rst_n) begin
+      write_r      <= 1'b0;
+      write_beam_r <= '0;
+    end else begin
+      write_r      <= compute_r;
+      write_beam_r <= beam_r;
+    end
+  end
+
+  // Products
+  always_ff @(posedge i_clk) begin
+    offset_x_r <= OFFSET_W'(offset_x >>> OFFSET_SHIFT);
+    offset_z_r <= OFFSET_W'(offset_z >>> OFFSET_SHIFT);
+    step_x_r   <= STEP_W'(step_x >>> STEP_SHIFT);
+    step_z_r   <= STEP_W'(step_z >>> STEP_SHIFT);
+  end
+
+  // Output registers
+  always_ff @(posedge i_clk) begin
+    if (write_r) begin
+      o_offset_x[write_beam_r] <= offset_x_r;
+      o_offset_z[write_beam_r] <= offset_z_r;
+      o_step_x[write_beam_r]   <= step_x_r;
+      o_step_z[write_beam_r]   <= step_z_r;
     end
   end
 
   assign o_ready = ready_r;
-  assign o_sin   = root_r[SIN_W-1:0];
+  assign o_sin   = sin_r;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -142,6 +185,25 @@ module mbf_apod_line
   a_root_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       remainder_r[REM_W-1-:2] == '0 && root_r[ROOT_W-1] == 1'b0);
+
+  // The registered beam follows the counter, one product per count 1 to 4
+  a_beam_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      compute_r |-> running_r && count_r == COUNT_W'(beam_r) + 1'b1);
+
+  a_beam_schedule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      running_r && !i_setup && count_r != '0 && count_r <= COUNT_W'(NUM_BEAMS) |-> compute_r);
+
+  // Every beam is written and the copy of the root is in when ready rises
+  a_written_before_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ready_r |-> !compute_r && !write_r && o_sin == root_r[SIN_W-1:0]);
+
+  a_constants_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ready_r && $past(ready_r) |-> $stable(o_sin) && $stable(o_offset_x)
+      && $stable(o_offset_z) && $stable(o_step_x) && $stable(o_step_z));
 `endif
 
 endmodule
