@@ -43,20 +43,21 @@ module mbf_apod_line
   // --------------------------------------------------------------------------
   // Cycle 0 squares the cosine and forms the start depth, the next seven take
   // two root digits each, and the first four of those scale one beam each.
-  logic                  running_r;
-  logic [   COUNT_W-1:0] count_r;
-  logic                  ready_r;
-  logic [   DEPTH_W-1:0] depth_r;
-  logic [RADICAND_W-1:0] radicand_r;
-  logic [     REM_W-1:0] remainder_r;
-  logic [    ROOT_W-1:0] root_r;
-  logic [     REM_W-1:0] remainder_a;
-  logic [     REM_W-1:0] remainder_b;
-  logic [    ROOT_W-1:0] root_a;
-  logic [    ROOT_W-1:0] root_b;
-  logic [     SIN_W-1:0] sin_r;
-  logic                  compute_r;
-  logic [    BEAM_W-1:0] beam_r;
+  logic                        running_r;
+  logic       [   COUNT_W-1:0] count_r;
+  logic                        ready_r;
+  logic       [   DEPTH_W-1:0] depth_r;
+  logic       [RADICAND_W-1:0] radicand_r;
+  logic       [     REM_W-1:0] remainder_r;
+  logic       [    ROOT_W-1:0] root_r;
+  logic       [     REM_W-1:0] remainder_a;
+  logic       [     REM_W-1:0] remainder_b;
+  logic       [    ROOT_W-1:0] root_a;
+  logic       [    ROOT_W-1:0] root_b;
+  logic       [     SIN_W-1:0] sin_r;
+  logic                        compute_r;
+  logic       [    BEAM_W-1:0] beam_r;
+  direction_t                  direction_r;
 
   // Two digits of the restoring square root
   always_comb begin
@@ -89,6 +90,7 @@ module mbf_apod_line
       sin_r       <= '0;
       compute_r   <= 1'b0;
       beam_r      <= '0;
+      direction_r <= '0;
     end else if (i_setup) begin
       running_r <= 1'b1;
       count_r   <= '0;
@@ -114,11 +116,13 @@ module mbf_apod_line
 
       // Beam of the next product
       if (count_r == '0) begin
-        compute_r <= 1'b1;
-        beam_r    <= '0;
+        compute_r   <= 1'b1;
+        beam_r      <= '0;
+        direction_r <= i_direction[0];
       end else if (compute_r) begin
-        compute_r <= beam_r != BEAM_W'(NUM_BEAMS - 1);
-        beam_r    <= beam_r + 1'b1;
+        compute_r   <= beam_r != BEAM_W'(NUM_BEAMS - 1);
+        beam_r      <= beam_r + 1'b1;
+        direction_r <= i_direction[beam_r+1'b1];
       end
     end
   end
@@ -141,10 +145,10 @@ module mbf_apod_line
   logic                               write_r;
   logic        [          BEAM_W-1:0] write_beam_r;
 
-  assign offset_x = $signed({1'b0, depth_r}) * i_direction[beam_r].sin_v;
-  assign offset_z = $signed({1'b0, depth_r}) * i_direction[beam_r].cos_v;
-  assign step_x   = $signed({1'b0, i_step}) * i_direction[beam_r].sin_v;
-  assign step_z   = $signed({1'b0, i_step}) * i_direction[beam_r].cos_v;
+  assign offset_x = $signed({1'b0, depth_r}) * direction_r.sin_v;
+  assign offset_z = $signed({1'b0, depth_r}) * direction_r.cos_v;
+  assign step_x   = $signed({1'b0, i_step}) * direction_r.sin_v;
+  assign step_z   = $signed({1'b0, i_step}) * direction_r.cos_v;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -191,6 +195,10 @@ module mbf_apod_line
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       compute_r |-> running_r && count_r == COUNT_W'(beam_r) + 1'b1);
 
+  a_beam_direction :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      compute_r |-> direction_r == i_direction[beam_r]);
+
   a_beam_schedule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       running_r && !i_setup && count_r != '0 && count_r <= COUNT_W'(NUM_BEAMS) |-> compute_r);
@@ -201,9 +209,11 @@ module mbf_apod_line
       ready_r |-> !compute_r && !write_r && o_sin == root_r[SIN_W-1:0]);
 
   a_constants_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ready_r && $past(ready_r) |-> $stable(o_sin) && $stable(o_offset_x)
-      && $stable(o_offset_z) && $stable(o_step_x) && $stable(o_step_z));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_r && $past(
+      ready_r
+  ) |-> $stable(
+      {o_sin, o_offset_x, o_offset_z, o_step_x, o_step_z}
+  ));
 `endif
 
 endmodule
