@@ -185,12 +185,14 @@ never loaded, which only happens on a channel that no beam needs, that
 sample is skipped.
 
 Each channel registers the written and lost conditions of its load word one
-cycle ahead. The delay buffer sends W and G of the next cycle to every
-channel, and the channel evaluates them for the word that L holds, the word
-after it and the word of a restart, then keeps the one that L moves to. The
-conditions in a read slot are therefore exactly those above, and the
-subtraction and the wires from the ring counter lie outside the loop that
-moves L.
+cycle ahead. Every group of eight channels holds its own copy of W and G,
+together with the index of the pending word and the write decision of the
+current cycle, both registered a cycle early, and forms W and G of the next
+cycle from them. Every copy equals W and G in every cycle. The channel
+evaluates the next W and G for the word that L holds, the word after it and
+the word of a restart, then keeps the one that L moves to. The conditions in a
+read slot are therefore exactly those above, the subtraction lies outside the
+loop that moves L, and the ring counter's loop and sum stay within each group.
 
 Because a sample is read at most 23 entries ahead of the base, a sample that
 the front takes with a lag of at most 2,040 samples (the count of samples

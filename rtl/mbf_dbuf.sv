@@ -48,6 +48,8 @@ module mbf_dbuf
   localparam int GROUPS = PAIRS / GROUP_PAIRS;
   localparam int GROUP_COUNT_W = $clog2(GROUP_PAIRS + 1);
   localparam int BEAT_COUNT_W = $clog2(PAIRS + 1);
+  localparam int RING_GROUPS = 8;
+  localparam int RING_GROUP_CHANNELS = NUM_CHANNELS / RING_GROUPS;
   localparam logic [OVR_COUNT_W-1:0] COUNT_MAX = '1;
 
   // ==========================================================================
@@ -55,54 +57,83 @@ module mbf_dbuf
   // ==========================================================================
   // Slot 0 of every four cycles writes the last completed word, the other
   // three are read slots. A word completes at most once in four cycles, so a
-  // single pending word never overflows. The ring fill counts the samples
-  // written since reset, so words from before a reset read as lost.
-  logic       [          LANE_W-1:0] slot_r;
-  logic                              pending_r;
-  logic       [RING_WORD_ADDR_W-1:0] pending_addr_r;
-  timestamp_t                        pending_index_r;
-  timestamp_t                        ring_count_r;
-  logic       [       RING_ADDR_W:0] ring_fill_r;
-  timestamp_t                        ring_count_nxt;
-  logic       [       RING_ADDR_W:0] ring_fill_nxt;
-  logic                              commit;
-  logic                              write_slot;
-  logic                              write;
+  // single pending word never overflows.
+  logic [          LANE_W-1:0] slot_r;
+  logic                        pending_r;
+  logic [RING_WORD_ADDR_W-1:0] pending_addr_r;
+  logic                        commit;
+  logic                        write_slot;
+  logic                        write;
 
   assign commit     = i_valid && (i_index[LANE_W-1:0] == LANE_W'(RING_WORD_SAMPLES - 1));
   assign write_slot = (slot_r == '0);
   assign write      = write_slot && pending_r;
 
-  // The channels take the count and fill of the next cycle
-  always_comb begin
-    ring_count_nxt = ring_count_r;
-    ring_fill_nxt  = ring_fill_r;
-    if (write) begin
-      ring_count_nxt = pending_index_r + timestamp_t'(RING_WORD_SAMPLES);
-      if (ring_fill_r != (RING_ADDR_W + 1)'(RING_DEPTH)) begin
-        ring_fill_nxt = ring_fill_r + (RING_ADDR_W + 1)'(RING_WORD_SAMPLES);
-      end
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slot_r       <= '0;
-      pending_r    <= 1'b0;
-      ring_count_r <= '0;
-      ring_fill_r  <= '0;
+      slot_r    <= '0;
+      pending_r <= 1'b0;
     end else begin
-      slot_r       <= slot_r + 1'b1;
-      pending_r    <= commit || (pending_r && !write);
-      ring_count_r <= ring_count_nxt;
-      ring_fill_r  <= ring_fill_nxt;
+      slot_r    <= slot_r + 1'b1;
+      pending_r <= commit || (pending_r && !write);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (commit) begin
-      pending_addr_r  <= i_index[RING_ADDR_W-1:LANE_W];
-      pending_index_r <= {i_index[TIME_W-1:LANE_W], LANE_W'(0)};
+      pending_addr_r <= i_index[RING_ADDR_W-1:LANE_W];
+    end
+  end
+
+  // ==========================================================================
+  // Ring counter
+  // ==========================================================================
+  // The channels take the ring count and fill of the next cycle. Each group of
+  // channels holds its own copy of the counter, the pending word index and
+  // the write decision, so the counter's loop and sum stay inside the group.
+  // The copies are kept apart in synthesis, because merged copies would bring
+  // back the wires across the block. The ring fill counts the samples written
+  // since reset, so words from before a reset read as lost.
+  logic write_ahead;
+
+  // Write decision of the next cycle
+  assign write_ahead = (slot_r == '1) && (commit || pending_r);
+
+  (* keep *)logic       [RING_GROUPS-1:0]                copy_write_r;
+  (* keep *)timestamp_t [RING_GROUPS-1:0]                copy_index_r;
+  (* keep *)timestamp_t [RING_GROUPS-1:0]                copy_count_r;
+  (* keep *)logic       [RING_GROUPS-1:0][RING_ADDR_W:0] copy_fill_r;
+  timestamp_t [RING_GROUPS-1:0]                copy_count_nxt;
+  logic       [RING_GROUPS-1:0][RING_ADDR_W:0] copy_fill_nxt;
+
+  for (genvar g = 0; g < RING_GROUPS; g++) begin : g_ring_copy
+    always_comb begin
+      copy_count_nxt[g] = copy_count_r[g];
+      copy_fill_nxt[g]  = copy_fill_r[g];
+      if (copy_write_r[g]) begin
+        copy_count_nxt[g] = copy_index_r[g] + timestamp_t'(RING_WORD_SAMPLES);
+        if (copy_fill_r[g] != (RING_ADDR_W + 1)'(RING_DEPTH)) begin
+          copy_fill_nxt[g] = copy_fill_r[g] + (RING_ADDR_W + 1)'(RING_WORD_SAMPLES);
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        copy_write_r[g] <= 1'b0;
+        copy_count_r[g] <= '0;
+        copy_fill_r[g]  <= '0;
+      end else begin
+        copy_write_r[g] <= write_ahead;
+        copy_count_r[g] <= copy_count_nxt[g];
+        copy_fill_r[g]  <= copy_fill_nxt[g];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (commit) begin
+        copy_index_r[g] <= {i_index[TIME_W-1:LANE_W], LANE_W'(0)};
+      end
     end
   end
 
@@ -219,8 +250,8 @@ module mbf_dbuf
         .i_write          (write),
         .i_write_addr     (pending_addr_r),
         .i_read_slot      (!write_slot),
-        .i_ring_count_next(ring_count_nxt),
-        .i_ring_fill_next (ring_fill_nxt),
+        .i_ring_count_next(copy_count_nxt[c/RING_GROUP_CHANNELS]),
+        .i_ring_fill_next (copy_fill_nxt[c/RING_GROUP_CHANNELS]),
         .i_restart        (restart),
         .i_restart_base   (capture_base_r[c]),
         .i_restart_index  (capture_ts_r + timestamp_t'(capture_base_r[c])),
@@ -442,6 +473,58 @@ module mbf_dbuf
   a_index_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && index_seen_r |-> i_index == next_index_r);
+
+  // Ring counter of the channels as one register, kept for the checks only
+  timestamp_t                 pending_index_r;
+  timestamp_t                 ring_count_r;
+  logic       [RING_ADDR_W:0] ring_fill_r;
+  timestamp_t                 ring_count_nxt;
+  logic       [RING_ADDR_W:0] ring_fill_nxt;
+
+  always_comb begin
+    ring_count_nxt = ring_count_r;
+    ring_fill_nxt  = ring_fill_r;
+    if (write) begin
+      ring_count_nxt = pending_index_r + timestamp_t'(RING_WORD_SAMPLES);
+      if (ring_fill_r != (RING_ADDR_W + 1)'(RING_DEPTH)) begin
+        ring_fill_nxt = ring_fill_r + (RING_ADDR_W + 1)'(RING_WORD_SAMPLES);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_count_r <= '0;
+      ring_fill_r  <= '0;
+    end else begin
+      ring_count_r <= ring_count_nxt;
+      ring_fill_r  <= ring_fill_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (commit) begin
+      pending_index_r <= {i_index[TIME_W-1:LANE_W], LANE_W'(0)};
+    end
+  end
+
+  // Every copy follows the counter exactly
+  for (genvar g = 0; g < RING_GROUPS; g++) begin : g_copy_check
+    a_copy_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) copy_write_r[g] == write);
+
+    a_copy_index :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pending_r |-> copy_index_r[g] == pending_index_r);
+
+    a_copy_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (copy_count_r[g] == ring_count_r) && (copy_count_nxt[g] == ring_count_nxt));
+
+    a_copy_fill :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (copy_fill_r[g] == ring_fill_r) && (copy_fill_nxt[g] == ring_fill_nxt));
+  end
 
   a_pending_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit && pending_r |-> write);
