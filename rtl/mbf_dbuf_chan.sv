@@ -118,11 +118,13 @@ module mbf_dbuf_chan
     return state;
   endfunction
 
+  // The three states are kept, because synthesis otherwise shares one
+  // subtraction among them behind the late restart and step.
   timestamp_t  next_word_index;
   timestamp_t  restart_word_index;
-  ring_state_t state_held;
-  ring_state_t state_next_word;
-  ring_state_t state_restart;
+  (* keep *)ring_state_t state_held;
+  (* keep *)ring_state_t state_next_word;
+  (* keep *)ring_state_t state_restart;
 
   assign next_word_index = word_index + timestamp_t'(RING_WORD_SAMPLES);
 
