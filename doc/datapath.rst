@@ -514,11 +514,18 @@ is done.
 
 A setup takes 16 line-table reads, one decode cycle, 12 cycles of beam
 constants (two multipliers, one operation per cycle, eight more for the
-plane-wave terms run during the sweep), 64 geometry reads and the setup
-pipeline of 20 cycles (section 4.3). The line table returns its data two
-cycles after a grant. With grants in the cycle of each request, o_setup_done
-pulses 122 cycles after the request was taken, within the budget of 128
-cycles. Every cycle without a grant adds one cycle.
+plane-wave terms run during the sweep) and two result registers, 64 geometry
+reads and the setup pipeline of 20 cycles (section 4.3). The line table
+returns its data two cycles after a grant. With grants in the cycle of each
+request, o_setup_done pulses 124 cycles after the request was taken, within
+the budget of 128 cycles. Every cycle without a grant adds one cycle.
+
+The sum of the two products of a beam constant is registered before it is
+rounded. The rounded constants stay next to the multipliers, where the
+plane-wave terms read v_x and v_z back, and the channel setup, the transmit
+time and the trackers take copies registered one cycle later. The two
+registers keep the multiplier paths short in the whole-block layout and add
+two cycles before the transmit source enters the sweep.
 
 4.8 Accuracy and valid ranges
 -----------------------------

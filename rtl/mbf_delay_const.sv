@@ -51,11 +51,25 @@ module mbf_delay_const
   logic        [MUL_LATENCY-1:0]           pipe_valid_r;
   logic        [MUL_LATENCY-1:0][OP_W-1:0] pipe_op_r;
 
+  logic                                    sum_valid_r;
+  op_kind_e                                sum_kind_r;
+  logic        [     BEAM_W-1:0]           sum_beam_r;
+  logic signed [      DOT_W-1:0]           dot_r;
+  logic signed [        P_W-1:0]           p_x_r;
+  logic                                    focus_stored_r;
+  logic                                    all_stored_r;
+
   logic        [       R0_W-1:0]           r0_r;
   svec_t       [  NUM_BEAMS-1:0]           svec_x_r;
   svec_t       [  NUM_BEAMS-1:0]           svec_z_r;
+  pos_t        [  NUM_BEAMS-1:0]           focus_x_r;
+  pos_t        [  NUM_BEAMS-1:0]           focus_z_r;
+  spoint_t     [  NUM_BEAMS-1:0]           origin_r;
+  logic        [  NUM_BEAMS-1:0][CQ_W-1:0] cq_r;
   ttx_t        [  NUM_BEAMS-1:0]           plane_t0_r;
   ttx_t        [  NUM_BEAMS-1:0]           plane_step_r;
+  ttx_t        [  NUM_BEAMS-1:0]           t0;
+  ttx_t        [  NUM_BEAMS-1:0]           tstep;
 
   op_kind_e                                kind;
   logic        [     BEAM_W-1:0]           beam;
@@ -72,32 +86,44 @@ module mbf_delay_const
   // --------------------------------------------------------------------------
   // Sequencing, one operation per cycle
   // --------------------------------------------------------------------------
+  // The ready flags rise one cycle after the last result is stored, when its
+  // output copy is written, and fall with the start.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      running_r     <= 1'b0;
-      op_r          <= '0;
-      pipe_valid_r  <= '0;
-      o_focus_ready <= 1'b0;
-      o_ready       <= 1'b0;
+      running_r      <= 1'b0;
+      op_r           <= '0;
+      pipe_valid_r   <= '0;
+      sum_valid_r    <= 1'b0;
+      focus_stored_r <= 1'b0;
+      all_stored_r   <= 1'b0;
+      o_focus_ready  <= 1'b0;
+      o_ready        <= 1'b0;
     end else begin
       if (i_start) begin
-        running_r     <= 1'b1;
-        op_r          <= '0;
-        o_focus_ready <= 1'b0;
-        o_ready       <= 1'b0;
-      end else if (running_r) begin
-        op_r <= op_r + OP_W'(1);
-        if (op_r == OP_W'(OPS - 1)) begin
-          running_r <= 1'b0;
+        running_r      <= 1'b1;
+        op_r           <= '0;
+        focus_stored_r <= 1'b0;
+        all_stored_r   <= 1'b0;
+        o_focus_ready  <= 1'b0;
+        o_ready        <= 1'b0;
+      end else begin
+        if (running_r) begin
+          op_r <= op_r + OP_W'(1);
+          if (op_r == OP_W'(OPS - 1)) begin
+            running_r <= 1'b0;
+          end
         end
+        if (sum_valid_r && sum_kind_r == OP_CURVE && sum_beam_r == BEAM_W'(NUM_BEAMS - 1)) begin
+          focus_stored_r <= 1'b1;
+        end
+        if (sum_valid_r && sum_kind_r == OP_TX_STEP && sum_beam_r == BEAM_W'(NUM_BEAMS - 1)) begin
+          all_stored_r <= 1'b1;
+        end
+        o_focus_ready <= focus_stored_r;
+        o_ready       <= all_stored_r;
       end
       pipe_valid_r <= {pipe_valid_r[MUL_LATENCY-2:0], running_r && !i_start};
-      if (pipe_valid_r[MUL_LATENCY-1] && out_kind == OP_CURVE && out_beam == BEAM_W'(NUM_BEAMS - 1)) begin
-        o_focus_ready <= 1'b1;
-      end
-      if (pipe_valid_r[MUL_LATENCY-1] && pipe_op_r[MUL_LATENCY-1] == OP_W'(OPS - 1)) begin
-        o_ready <= 1'b1;
-      end
+      sum_valid_r  <= pipe_valid_r[MUL_LATENCY-1];
     end
   end
 
@@ -153,9 +179,9 @@ module mbf_delay_const
         b_z = B_W'(svec_z_r[beam]);
       end
       OP_TX_BASE: begin
-        a_x = A_W'(o_focus_x[beam]);
+        a_x = A_W'(focus_x_r[beam]);
         b_x = B_W'(i_entry.tx_direction.sin_v);
-        a_z = A_W'(o_focus_z[beam]);
+        a_z = A_W'(focus_z_r[beam]);
         b_z = B_W'(i_entry.tx_direction.cos_v);
       end
       OP_TX_STEP: begin
@@ -191,31 +217,41 @@ module mbf_delay_const
   );
 
   // --------------------------------------------------------------------------
-  // Results
+  // Sum register
   // --------------------------------------------------------------------------
   assign out_kind = op_kind_e'(pipe_op_r[MUL_LATENCY-1][OP_W-1:BEAM_W]);
   assign out_beam = pipe_op_r[MUL_LATENCY-1][BEAM_W-1:0];
   assign dot      = DOT_W'(p_x) + DOT_W'(p_z);
 
   always_ff @(posedge i_clk) begin
-    if (pipe_valid_r[MUL_LATENCY-1]) begin
-      case (out_kind)
+    sum_kind_r <= out_kind;
+    sum_beam_r <= out_beam;
+    dot_r      <= dot;
+    p_x_r      <= p_x;
+  end
+
+  // --------------------------------------------------------------------------
+  // Rounded results
+  // --------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (sum_valid_r) begin
+      case (sum_kind_r)
         OP_FOCUS_X: begin
-          o_focus_x[out_beam]  <= pos_t'((dot + DOT_W'(1 <<< 20)) >>> 21);
-          o_origin[out_beam].x <= spos_t'((p_x + P_W'(1 <<< 24)) >>> 25);
+          focus_x_r[sum_beam_r]  <= pos_t'((dot_r + DOT_W'(1 <<< 20)) >>> 21);
+          origin_r[sum_beam_r].x <= spos_t'((p_x_r + P_W'(1 <<< 24)) >>> 25);
         end
         OP_FOCUS_Z: begin
-          o_focus_z[out_beam]  <= pos_t'((dot + DOT_W'(1 <<< 20)) >>> 21);
-          o_origin[out_beam].z <= spos_t'((p_x + P_W'(1 <<< 24)) >>> 25);
+          focus_z_r[sum_beam_r]  <= pos_t'((dot_r + DOT_W'(1 <<< 20)) >>> 21);
+          origin_r[sum_beam_r].z <= spos_t'((p_x_r + P_W'(1 <<< 24)) >>> 25);
         end
         OP_CURVE: begin
-          o_cq[out_beam] <= CQ_W'((dot + DOT_W'(64'sd1 <<< 35)) >>> 36);
+          cq_r[sum_beam_r] <= CQ_W'((dot_r + DOT_W'(64'sd1 <<< 35)) >>> 36);
         end
         OP_TX_BASE: begin
-          plane_t0_r[out_beam] <= ttx_t'((dot + DOT_W'(1 <<< 6)) >>> 7);
+          plane_t0_r[sum_beam_r] <= ttx_t'((dot_r + DOT_W'(1 <<< 6)) >>> 7);
         end
         OP_TX_STEP: begin
-          plane_step_r[out_beam] <= ttx_t'((dot + DOT_W'(1 <<< 20)) >>> 21);
+          plane_step_r[sum_beam_r] <= ttx_t'((dot_r + DOT_W'(1 <<< 20)) >>> 21);
         end
         default: ;
       endcase
@@ -229,20 +265,36 @@ module mbf_delay_const
     ttx_t offset;
     offset = ttx_t'(i_entry.tx_offset) <<< (TTX_FRAC - TX_OFFSET_FRAC);
     for (int b = 0; b < NUM_BEAMS; b++) begin
-      o_svec_x[b] = svec_x_r[b];
-      o_svec_z[b] = svec_z_r[b];
       if (HAS_WAVE_TX && i_entry.tx_model == TX_PLANE) begin
-        o_t0[b]    = plane_t0_r[b] + offset;
-        o_tstep[b] = plane_step_r[b];
+        t0[b]    = plane_t0_r[b] + offset;
+        tstep[b] = plane_step_r[b];
       end else if (HAS_WAVE_TX && i_entry.tx_model == TX_DIVERGING) begin
-        o_t0[b]    = offset;
-        o_tstep[b] = '0;
+        t0[b]    = offset;
+        tstep[b] = '0;
       end else begin
-        o_t0[b]    = (ttx_t'(r0_r) <<< (TTX_FRAC - DEPTH_STEP_W)) + offset;
-        o_tstep[b] = ttx_t'(i_entry.depth_step) <<< (TTX_FRAC - DEPTH_STEP_W);
+        t0[b]    = (ttx_t'(r0_r) <<< (TTX_FRAC - DEPTH_STEP_W)) + offset;
+        tstep[b] = ttx_t'(i_entry.depth_step) <<< (TTX_FRAC - DEPTH_STEP_W);
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Output copies
+  // --------------------------------------------------------------------------
+  // The results stay next to the multipliers and feed the transmit terms,
+  // while these copies drive the channel setup and the trackers across the
+  // block, so no multiplier path carries the long wires.
+  always_ff @(posedge i_clk) begin
+    o_focus_x <= focus_x_r;
+    o_focus_z <= focus_z_r;
+    o_origin  <= origin_r;
+    o_cq      <= cq_r;
+    o_t0      <= t0;
+    o_tstep   <= tstep;
+  end
+
+  assign o_svec_x = svec_x_r;
+  assign o_svec_z = svec_z_r;
 
 `ifndef SYNTHESIS
   // --------------------------------------------------------------------------
@@ -251,6 +303,28 @@ module mbf_delay_const
   a_no_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !running_r)
   else $error("mbf_delay_const: start while busy");
+
+  a_sum_idle_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_start |-> pipe_valid_r == '0 && !sum_valid_r)
+  else $error("mbf_delay_const: start with a result in flight");
+
+  a_focus_copied :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_focus_ready |-> o_focus_x == focus_x_r && o_focus_z == focus_z_r
+                                     && o_cq == cq_r)
+  else $error("mbf_delay_const: focus ready before its copies");
+
+  a_all_copied :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_ready && !i_start
+                   |-> !running_r && pipe_valid_r == '0 && !sum_valid_r
+                       && o_origin == origin_r && o_t0 == t0 && o_tstep == tstep)
+  else $error("mbf_delay_const: ready before its copies");
+
+  a_focus_before_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |-> o_focus_ready)
+  else $error("mbf_delay_const: ready without focus ready");
 `endif
 
 endmodule
