@@ -396,8 +396,9 @@ adds the tracked distance to the transmit source (section 4) to t.
 Setup sweeps one slot per cycle through a pipeline, with the four beams in
 parallel. The first slot is the transmit source V (tx_source codes), the next
 64 are the channels in the order of the geometry reads. Channel c reads
-element e = s_ap + ((c - s_ap) mod 64) for aperture start s_ap. For the codes
-(x, z) of the slot and each beam:
+element e = s_ap + ((c - s_ap) mod 64) for aperture start s_ap. The geometry
+word is registered at the delay engine's port before it enters the sweep. For
+the codes (x, z) of the slot and each beam:
 
 1. p_x = rnd(x sigma, 20), p_z likewise (the broadcast o_setup_pos is
    rnd(x sigma, 24) on the Q16.12 grid).
@@ -515,10 +516,10 @@ is done.
 A setup takes 16 line-table reads, one decode cycle, 12 cycles of beam
 constants (two multipliers, one operation per cycle, eight more for the
 plane-wave terms run during the sweep) and two result registers, 64 geometry
-reads and the setup pipeline of 20 cycles (section 4.3). The line table
-returns its data two cycles after a grant. With grants in the cycle of each
-request, o_setup_done pulses 124 cycles after the request was taken, within
-the budget of 128 cycles. Every cycle without a grant adds one cycle.
+reads, the port register of the geometry word and the setup pipeline of 20
+cycles (section 4.3). The line table returns its data two cycles after a
+grant. With grants in the cycle of each request, o_setup_done pulses 125
+cycles after the request was taken, within the budget of 128 cycles. Every cycle without a grant adds one cycle.
 
 The sum of the two products of a beam constant is registered before it is
 rounded. The rounded constants stay next to the multipliers, where the

@@ -227,6 +227,8 @@ module mbf_delay
   logic     [CHANNEL_COUNT_W-1:0]           geo_req_r;
   logic     [CHANNEL_COUNT_W-1:0]           geo_rcv_r;
   logic     [CHANNEL_COUNT_W-1:0]           res_count_r;
+  logic                                     geo_rvalid_r;
+  element_t                                 geo_rdata_r;
   logic                                     inject_source;
   logic                                     slot_valid;
   element_t                                 slot_elem;
@@ -311,7 +313,7 @@ module mbf_delay
       if (o_geo_req && i_geo_gnt) begin
         geo_req_r <= geo_req_r + CHANNEL_COUNT_W'(1);
       end
-      if (i_geo_rvalid) begin
+      if (geo_rvalid_r) begin
         geo_rcv_r <= geo_rcv_r + CHANNEL_COUNT_W'(1);
       end
       if (res_valid && !res_source) begin
@@ -320,9 +322,20 @@ module mbf_delay
     end
   end
 
+  // The geometry word is registered at the port, because it comes late from
+  // the table memory and would otherwise run into the scaling multipliers.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      geo_rvalid_r <= 1'b0;
+    end else begin
+      geo_rvalid_r <= i_geo_rvalid;
+    end
+    geo_rdata_r <= i_geo_rdata;
+  end
+
   // The transmit source goes through the sweep ahead of the channels
   always_comb begin
-    slot_elem = i_geo_rdata;
+    slot_elem = geo_rdata_r;
     if (inject_source) begin
       slot_elem            = '0;
       slot_elem.position.x = entry_r.tx_source.x;
@@ -330,7 +343,7 @@ module mbf_delay
     end
   end
 
-  assign slot_valid = inject_source || i_geo_rvalid;
+  assign slot_valid = inject_source || geo_rvalid_r;
 
   mbf_delay_const #(
       .HAS_WAVE_TX(HAS_WAVE_TX)
