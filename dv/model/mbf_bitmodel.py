@@ -1101,18 +1101,19 @@ def walk(block, triggers, build):
 
 FIRING_QUEUE   = 4
 MIN_INTERVAL   = 144          # shortest firing interval of a short line
-SWITCH_MAX     = 16           # cycles a line switch may cost
-SETUP_MIN      = 120          # setup with every table read granted at once
-SETUP_MAX      = 128          # setup budget from leaving the queue
-LOAD_MAX       = 24           # window load after the last needed sample
+SWITCH_MAX     = 16           # cycles a line switch may lose
+COND_LATENCY   = 4            # ADC pins to the delay buffer's input
+SETUP_MIN      = 120          # below the 122-cycle setup with every read granted at once
+SETUP_MAX      = 128          # leaving the queue to setup done, at most
+LOAD_MAX       = 31           # ADC pins of the newest needed sample to its beat, at most
 INTAKE         = 20
 SPACED_MIN     = 2            # triggers this far apart never find the intake full
 SETUP_READS    = 16           # consecutive line-table reads of a setup, no decision then
 SETUP_RESUME   = 4            # cycles from a setup's last read to the next decision, at most
 RESTART_WAIT   = 2            # cycles a restart may add to the next decision
-SETUP_READ_LAG = 41          # first setup read after leaving the queue, at the latest
+SETUP_READ_LAG = 42           # first setup read after leaving the queue, at the latest
 LAG_KEPT       = 2040         # a needed sample this old or younger is never lost
-LAG_LOST       = 2088         # older at a line's first sample is always lost
+LAG_LOST       = 2088         # older at a line's first sample is always lost, counted at the buffer
 REJECTS_MAX    = 65535
 LINE_TAGS      = 16
 RELEASE_SPAN   = 1500         # last descriptor of a tag after its last front beat, bus running
@@ -1183,9 +1184,12 @@ def _bounds_of_line(firing, leave, previous_end):
     needed = np.where(active, ptr, -1).max(axis=(1, 2))
     nearest = np.where(active, ptr, 1 << 30).min(axis=(1, 2))
     # A sample cannot be taken before its data, nor faster than one per cycle.
+    # The switch loses at most SWITCH_MAX cycles after the later of the setup
+    # and the previous line's last beat, so the first beat follows one cycle
+    # after that.
     data = firing.timestamp + np.maximum.accumulate(needed - np.arange(count)) + np.arange(count)
     first_lo = max(leave[0] + SETUP_MIN, previous_end[0] + 1)
-    first_hi = max(leave[1] + SETUP_MAX, previous_end[1] + SWITCH_MAX)
+    first_hi = max(leave[1] + SETUP_MAX, previous_end[1]) + SWITCH_MAX + 1
     time_lo = np.maximum(first_lo + np.arange(count), data + 1)
     time_hi = np.maximum(first_hi + np.arange(count), data + LOAD_MAX)
     return time_lo, time_hi, nearest, needed
@@ -1219,7 +1223,9 @@ def _late_pairs(firing, time_lo, time_hi):
     lag_lo = time_lo[:, None, None] - firing.timestamp - ptr
     lag_hi = time_hi[:, None, None] - firing.timestamp - ptr
     late = np.zeros_like(active)
-    late[0] = lag_lo[0] > LAG_LOST
+    # The buffer counts its lag from its input, which is COND_LATENCY cycles
+    # behind the ADC pins that the model's time follows.
+    late[0] = lag_lo[0] > LAG_LOST + COND_LATENCY
     open_pairs = active & ~late & (lag_hi > LAG_KEPT)
     if not (active & late)[0].any() and open_pairs.any():
         raise Undecided(f"line at {firing.timestamp}: ring overrun or not, "
@@ -1264,11 +1270,11 @@ class _Sequencer:
 
     def queue(self, item):
         """A line, token or run item enters the firing queue at item.decide."""
-        item.leave = (max(item.decide[0], self.previous_start[0]),
-                      max(item.decide[1], self.previous_start[1]))
+        item.leave = (max(item.decide[0], self.previous_start[0] + 1),
+                      max(item.decide[1], self.previous_start[1]) + 1)
         if item.cause != DROP_NONE:
             item.start = (max(item.leave[0], self.previous_end[0] + 1),
-                          max(item.leave[1], self.previous_end[1] + SWITCH_MAX))
+                          max(item.leave[1], self.previous_end[1] + SWITCH_MAX + 1))
             item.end = item.start
         else:
             time_lo, time_hi, _, _ = _bounds_of_line(item, item.leave, self.previous_end)
@@ -1326,7 +1332,7 @@ class _Sequencer:
 def timing(triggers, walker, prepare, stalls=()):
     """Decisions, queue, tags, BUSY runs and front-time bounds of triggers.
 
-    Triggers are (timestamp, tx_desc) in arrival order. The four-entry intake
+    Triggers are (timestamp, tx_desc) in arrival order. The 20-entry intake
     is decided one trigger per cycle, except while a line setup reads the
     line table (SETUP_READS cycles from up to SETUP_READ_LAG cycles after the
     line leaves the firing queue) and in the cycle in which a run item is
@@ -1335,11 +1341,12 @@ def timing(triggers, walker, prepare, stalls=()):
     with the walk position after that one.
 
     Lines leave the four-entry firing queue for the delay engine's shadow
-    line when the line ahead of them has taken its start beat, set up in
-    SETUP_MIN to SETUP_MAX cycles and follow each other at the front. A line
-    or token holds one of 16 tags from its decision to its last descriptor,
-    which the bus cannot write inside a stall (start, end). A trigger that
-    finds the queue full or no free tag is BUSY. It is counted in the newest
+    line in the cycle after the line ahead of them has taken its start beat,
+    are set up in SETUP_MIN to SETUP_MAX cycles and lose at most SWITCH_MAX
+    cycles at the switch after the later of their setup and the previous
+    line's last beat. A line or token holds one of 16 tags from its decision
+    to its last descriptor, which the bus cannot write inside a stall (start,
+    end). A trigger that finds the queue full or no free tag is BUSY. It is counted in the newest
     item while that one is in the queue, and otherwise in the sequencer's own
     run, which becomes a run item as soon as a tag is free.
 
@@ -1415,7 +1422,7 @@ def _early_flags(firings):
     for firing in firings:
         if firing.busy or firing.cause != DROP_NONE:
             continue
-        if last is not None and (firing.timestamp - last[0]) % (1 << 32) < last[1] + 16:
+        if last is not None and (firing.timestamp - last[0]) % (1 << 32) < min_interval(last[1]):
             firing.early = True
         last = (firing.timestamp, firing.entry.length)
 

@@ -469,7 +469,7 @@ def overrun_late(entry, tables, build, lag):
     """
     ptr, _, _, active = bm.needed_pairs(entry, tables, build.has_wave_tx, build.accept_cutoff)
     late = np.zeros(active.shape, dtype=bool)
-    late[0] = active[0] & (lag - ptr[0] > bm.LAG_LOST)
+    late[0] = active[0] & (lag - ptr[0] > bm.LAG_LOST + bm.COND_LATENCY)
     return late
 
 

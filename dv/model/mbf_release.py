@@ -297,7 +297,7 @@ def late_gap(entry, tables, beat):
     count = ptr.shape[0]
     needed = np.where(active, ptr, -1).max(axis=(1, 2))
     data = np.maximum.accumulate(needed - np.arange(count)) + np.arange(count)
-    latest = max(3 + bm.SETUP_MAX + beat, int(data[beat]) + bm.LOAD_MAX)
+    latest = max(3 + bm.SETUP_MAX + bm.SWITCH_MAX + 1 + beat, int(data[beat]) + bm.LOAD_MAX)
     earliest_end = int(data[-1]) + 1
     if earliest_end - latest < 2 * CAUSE_MARGIN:
         raise ValueError(f"no room for a gap between beat {beat} and the line's end")

@@ -235,7 +235,7 @@ def test_aimed_overrun_that_the_bound_leaves_open_stops_the_draw(small):
     ptr, _, _, active = bm.needed_pairs(entries[1], tables)
     nearest = int(ptr[0][active[0]].min())
     # Fastest first sample of the victim: lead trigger, setup, lead length
-    interval = bm.SETUP_MIN + 1 + 3000 - nearest - bm.LAG_LOST
+    interval = bm.SETUP_MIN + 1 + 3000 - nearest - bm.LAG_LOST - bm.COND_LATENCY
     with pytest.raises(RuntimeError, match="not certain"):
         scan_of(entries, [(0, 5), (interval, 6), (9000, 7)], tables, aims=[1])
     out, _ = scan_of(entries, [(0, 5), (interval - 1, 6), (9000, 7)], tables, aims=[1])

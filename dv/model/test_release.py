@@ -9,7 +9,9 @@ import numpy as np
 import pytest
 
 import mbf_bitmodel as bm
+import mbf_gen
 import mbf_release as rel
+import mbf_scene
 
 CASES = os.path.join(os.path.dirname(__file__), "..", "tests", "cases", "release")
 COMPOUND = bm.DROP_COMPOUND
@@ -119,7 +121,7 @@ def test_delay_outside_range_above_is_dropped(scene):
 
 
 def test_too_large_step_lags_pointer_above_range(scene):
-    tables = rel.mbf_scene.bit_tables(scene)
+    tables = mbf_scene.bit_tables(scene)
     plane = rel.templates(scene)[1]
     _, frac, _, active = bm.needed_pairs(replace(plane, depth_step=plane.depth_step + 0x800),
                                          tables)
@@ -138,7 +140,7 @@ CAUSE_ORDER = ["none", "delay", "delay", "delay", "delay", "none", "delay", "non
 
 
 def test_delay_wins_over_buffer_causes_in_either_order(scene):
-    tables = rel.mbf_scene.bit_tables(scene)
+    tables = mbf_scene.bit_tables(scene)
     shots = rel.cause_order(scene)
     descriptors, _ = rel.zero_run(scene, shots)
     assert [d.cause for d in descriptors] == CAUSE_ORDER
@@ -225,6 +227,34 @@ def test_short_lines_at_min_interval_complete(scene):
     assert all(d.state == 2 for d in descriptors) and len(descriptors) == 100
     assert set(np.diff(times)) == {144}
     assert not any(d.flags & bm.FLAG_EARLY for d in descriptors)
+
+
+def test_short_line_within_144_cycles_is_early(scene):
+    short = replace(rel.templates(scene)[0], length=64)
+    shots = [rel.Shot(replace(short), 0), rel.Shot(replace(short), 0, gap=100),
+             rel.Shot(replace(short), 0, gap=144)]
+    descriptors, _ = rel.zero_run(scene, shots)
+    assert [d.state for d in descriptors] == [2, 2, 2]
+    assert [bool(d.flags & bm.FLAG_EARLY) for d in descriptors] == [False, True, False]
+
+
+def test_first_beat_may_follow_setup_and_switch(scene):
+    # Setup done SETUP_MAX cycles after leaving the queue, then a full switch
+    short = replace(rel.templates(scene)[0], length=16)
+    shots = [rel.Shot(replace(short), 0), rel.Shot(replace(short), 0, gap=2)]
+    tables = mbf_scene.bit_tables(scene)
+    entries = [replace(shot.entry, tx_desc=n) for n, shot in enumerate(shots)]
+    block = bm.program(mbf_gen.writes_for(entries, tables))
+
+    def prepare(firing):
+        firing.entry = block.entry(firing.index)
+        firing.pairs = bm.needed_pairs(firing.entry, block.tables())
+
+    firings, _ = bm.timing([(0, 0), (2, 1)], bm.Walker(block, bm.Build()), prepare)
+    first, second = firings
+    assert first.start[1] >= first.leave[1] + bm.SETUP_MAX + bm.SWITCH_MAX + 1
+    assert second.leave[0] == first.start[0] + 1
+    assert second.start[1] >= first.end[1] + bm.SWITCH_MAX + 1
 
 
 def test_backlog_beyond_ring_is_overrun(scene):
