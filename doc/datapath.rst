@@ -434,9 +434,11 @@ carry chain.
      - The carry of each lower half selects its upper half, giving Q0 and dQ0
    * - S9 to S16
      - Square root, two result bits per stage (steps 5 and 6)
-   * - S17 to S19
+   * - S17
+     - D0 and E0 registered ahead of the divider
+   * - S18 to S20
      - Fraction of the distance (section 4.5)
-   * - S20
+   * - S21
      - Delay sum and pointer of the first output sample, result registers
 
 The state (E0, dQ0, D0) of every channel and of the source is written to the
@@ -515,9 +517,9 @@ is done.
 A setup takes 16 line-table reads, one decode cycle, 12 cycles of beam
 constants (two multipliers, one operation per cycle, eight more for the
 plane-wave terms run during the sweep), 64 geometry reads and the setup
-pipeline of 20 cycles (section 4.3). The line table returns its data two
+pipeline of 21 cycles (section 4.3). The line table returns its data two
 cycles after a grant. With grants in the cycle of each request, o_setup_done
-pulses 122 cycles after the request was taken, within the budget of 128
+pulses 123 cycles after the request was taken, within the budget of 128
 cycles. Every cycle without a grant adds one cycle.
 
 4.8 Accuracy and valid ranges

@@ -224,7 +224,7 @@ the line ahead of it is taken at the front, and its setup is done at most 128
 cycles after it leaves, at any trigger rate. Setup reads take the line table
 ahead of the sequencer and the register bus, and the geometry memory ahead of
 the register bus, so every setup read is granted in its request cycle and
-setup takes 122 cycles. The bound of 128 cycles counts every cycle from the
+setup takes 123 cycles. The bound of 128 cycles counts every cycle from the
 cycle in which the line leaves the queue to the cycle in which its setup is
 done.
 
@@ -693,7 +693,7 @@ trigger waits then.
 
 Decisions therefore stop for at most 19 cycles per setup: the 16 setup
 reads, the two cycles of a new read, and the cycle of a word 0 write that
-lands just before the setup starts. Setups start at least 122 cycles apart,
+lands just before the setup starts. Setups start at least 123 cycles apart,
 and the firing queue does not move while a setup reads the table.
 
 A trigger that finds the intake full is not decided. It is counted as BUSY

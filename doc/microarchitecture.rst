@@ -396,7 +396,7 @@ is not active.
 
 Setup is done (o_setup_done) at most 128 cycles after its request is taken,
 not counting the cycles in which o_lt_req or o_geo_req is high without its
-grant. With every read granted at once it takes 122 cycles (section 4.7 of the
+grant. With every read granted at once it takes 123 cycles (section 4.7 of the
 datapath). An assertion checks the bound on every setup.
 
 5.6 Geometry scale

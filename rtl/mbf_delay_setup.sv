@@ -62,12 +62,15 @@ module mbf_delay_setup
   localparam int DSUM_HI_W = DSUM_W - DSUM_LO_W;
 
   // Slot pipeline: scale (2), difference (1), products (3), sums (2),
-  // root (8), fraction (3), total (1)
+  // root (8), divider input (1), fraction (3), total (1)
   localparam int DIFF_STAGE = SCALE_LATENCY + 1;
   localparam int SUM_STAGE = DIFF_STAGE + MUL_LATENCY + ADD_LATENCY;
   localparam int ROOT_STAGE = SUM_STAGE + ROOT_STAGES;
-  localparam int FRAC_STAGE = ROOT_STAGE + DIV_STAGES;
+  localparam int DIV_STAGE = ROOT_STAGE + 1;
+  localparam int FRAC_STAGE = DIV_STAGE + DIV_STAGES;
   localparam int LAST_STAGE = FRAC_STAGE;
+  localparam int DIFF_DELAY = FRAC_STAGE - SUM_STAGE;
+  localparam int ROOT_TO_OUT = LAST_STAGE + 1 - ROOT_STAGE;
 
   typedef struct packed {
     logic                 valid;
@@ -179,11 +182,12 @@ module mbf_delay_setup
     logic [Q0_W-1:0] q0_r;
     diff_t diff0_r;
     logic [ROOT_STAGES-1:0][Q_FRAC-1:0] q_frac_r;
-    diff_t [ROOT_STAGES+DIV_STAGES-1:0] diff_pipe_r;
-    res_t res_now;
+    diff_t [DIFF_DELAY-1:0] diff_pipe_r;
     res_t [DIV_STAGES-1:0] res_pipe_r;
     dist_t root;
     logic [DIST_W:0] root_rem;
+    dist_t root_r;
+    res_t res_r;
     dist_t frac_dist;
     quot_t frac_quot;
     root_t own_root;
@@ -306,18 +310,24 @@ module mbf_delay_setup
 
     always_ff @(posedge i_clk) begin
       q_frac_r    <= {q_frac_r[ROOT_STAGES-2:0], q0_r[Q_FRAC-1:0]};
-      diff_pipe_r <= {diff_pipe_r[ROOT_STAGES+DIV_STAGES-2:0], diff0_r};
-      res_pipe_r  <= {res_pipe_r[DIV_STAGES-2:0], res_now};
+      diff_pipe_r <= {diff_pipe_r[DIFF_DELAY-2:0], diff0_r};
+      res_pipe_r  <= {res_pipe_r[DIV_STAGES-2:0], res_r};
     end
 
-    assign res_now = {root_rem, q_frac_r[ROOT_STAGES-1]};
+    // Root and residual are registered ahead of the divider. Its first stage
+    // forms 2D + 1 and three quotient bits in one cycle and cannot also take
+    // the wire from the last square-root stage.
+    always_ff @(posedge i_clk) begin
+      root_r <= root;
+      res_r  <= {root_rem, q_frac_r[ROOT_STAGES-1]};
+    end
 
     // Fraction, as the running tracker forms it
     mbf_delay_frac u_frac (
         .i_clk (i_clk),
         .i_en  (1'b1),
-        .i_res (res_now),
-        .i_dist(root),
+        .i_res (res_r),
+        .i_dist(root_r),
         .o_dist(frac_dist),
         .o_quot(frac_quot)
     );
@@ -333,7 +343,7 @@ module mbf_delay_setup
 
     always_ff @(posedge i_clk) begin
       o_res_res[b]  <= res_pipe_r[DIV_STAGES-1];
-      o_res_diff[b] <= diff_pipe_r[ROOT_STAGES+DIV_STAGES-1];
+      o_res_diff[b] <= diff_pipe_r[DIFF_DELAY-1];
       o_res_dist[b] <= frac_dist;
       o_res_ptr[b]  <= ptr_of(delay_total(own_root, tx_root_r[b], lin_bias(i_t0[b])));
     end
@@ -353,12 +363,56 @@ module mbf_delay_setup
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic                 source;
+    logic [CHANNEL_W-1:0] channel;
+    dist_t                distance;
+    res_t                 res;
+    diff_t                diff;
+  } result_t;
+
   for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_check
     a_root_remainder :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      slot_r[ROOT_STAGE].valid
                      |-> g_beam[b].root_rem <= {g_beam[b].root, 1'b0})
     else $error("mbf_delay_setup: square-root remainder above 2D");
+
+    a_divider_input :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     slot_r[DIV_STAGE].valid
+                     |-> g_beam[b].res_r[RES_W-1-:DIV_W] < {g_beam[b].root_r, 1'b1, DIV_FRAC'(0)})
+    else $error("mbf_delay_setup: divider input not below its divisor");
+
+    // Every result leaves with the root of its own slot
+    result_t at_root;
+    result_t at_out;
+    result_t [ROOT_TO_OUT:1] at_root_r;
+
+    assign at_root = '{
+            source: slot_r[ROOT_STAGE].source,
+            channel: slot_r[ROOT_STAGE].channel,
+            distance: g_beam[b].root,
+            res: {g_beam[b].root_rem, g_beam[b].q_frac_r[ROOT_STAGES-1]},
+            diff: g_beam[b].diff_pipe_r[ROOT_STAGES-1]
+        };
+    assign at_out = '{
+            source: o_res_source,
+            channel: o_res_channel,
+            distance: o_res_dist[b],
+            res: o_res_res[b],
+            diff: o_res_diff[b]
+        };
+
+    always_ff @(posedge i_clk) begin
+      at_root_r <= {at_root_r[ROOT_TO_OUT-1:1], at_root};
+    end
+
+    a_result_aligned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     slot_r[ROOT_STAGE].valid
+                     |-> ##ROOT_TO_OUT o_res_valid && at_out == at_root_r[ROOT_TO_OUT])
+    else $error("mbf_delay_setup: result of beam %0d out of step with its root", b);
 
     a_residual_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
