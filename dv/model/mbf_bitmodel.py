@@ -1103,7 +1103,7 @@ FIRING_QUEUE   = 4
 MIN_INTERVAL   = 144          # shortest firing interval of a short line
 SWITCH_MAX     = 16           # cycles a line switch may lose
 COND_LATENCY   = 4            # ADC pins to the delay buffer's input
-SETUP_MIN      = 120          # below the 122-cycle setup with every read granted at once
+SETUP_MIN      = 120          # below the 126-cycle setup with every read granted at once
 SETUP_MAX      = 128          # leaving the queue to setup done, at most
 LOAD_MAX       = 31           # ADC pins of the newest needed sample to its beat, at most
 INTAKE         = 20
@@ -1111,7 +1111,7 @@ SPACED_MIN     = 2            # triggers this far apart never find the intake fu
 SETUP_READS    = 16           # consecutive line-table reads of a setup, no decision then
 SETUP_RESUME   = 4            # cycles from a setup's last read to the next decision, at most
 RESTART_WAIT   = 2            # cycles a restart may add to the next decision
-SETUP_READ_LAG = 42           # first setup read after leaving the queue, at the latest
+SETUP_READ_LAG = 46           # first setup read after leaving the queue, at the latest
 LAG_KEPT       = 2040         # a needed sample this old or younger is never lost
 LAG_LOST       = 2088         # older at a line's first sample is always lost, counted at the buffer
 REJECTS_MAX    = 65535
@@ -1346,9 +1346,10 @@ def timing(triggers, walker, prepare, stalls=()):
     cycles at the switch after the later of their setup and the previous
     line's last beat. A line or token holds one of 16 tags from its decision
     to its last descriptor, which the bus cannot write inside a stall (start,
-    end). A trigger that finds the queue full or no free tag is BUSY. It is counted in the newest
-    item while that one is in the queue, and otherwise in the sequencer's own
-    run, which becomes a run item as soon as a tag is free.
+    end). A trigger that finds the queue full or no free tag is BUSY. It is
+    counted in the newest item while that one is in the queue, and otherwise
+    in the sequencer's own run, which becomes a run item as soon as a tag is
+    free.
 
     prepare(firing) fills in the entry of a decided trigger. Returns every
     trigger as a Firing, and the triggers and run items in firing order. An
