@@ -269,7 +269,7 @@ is given below.
    0x24000 + b*0x800   0x800               Filter table, bank b
    ==================  ==================  ========================================
 
-Every address not listed in sections 3 and 4 is unmapped.
+Every address not listed in sections 5.3 and 5.4 is unmapped.
 
 5.2 Transfers
 -------------
@@ -725,7 +725,7 @@ therefore load the shadow bank at the full APB rate during a scan.
 
 The walk position p starts at 0 after reset and can be written through
 WALK_POS while the block is disabled. FRAME_LEN entries form a frame. For every
-trigger the sequencer first fixes the bank set (section 6), then reads word 0 of
+trigger the sequencer first fixes the bank set (section 6.7), then reads word 0 of
 entry p (W) and of entry 0 (Z) from the line-table bank of that set and checks
 the rules below in order. The first rule that applies gives the outcome.
 
@@ -956,7 +956,7 @@ run of the sequencer.
 
 The bank set is fixed when the trigger is decided. Each table uses its active
 bank, or the other bank when a pending swap of that table applies to this
-trigger (registers section 5.2). The captured set goes into the context and the
+trigger (section 5.5.2). The captured set goes into the context and the
 request, and the line uses it from then on. Its tag keeps those banks in use
 until it is released.
 
@@ -1053,14 +1053,14 @@ address. The fields are listed below.
 ==========  =====================  =============================================
 Bits        Field                  Content
 ==========  =====================  =============================================
-31:0        ``seq``                Descriptor sequence number (section 1.2)
+31:0        ``seq``                Descriptor sequence number (section 7.1.2)
 63:32       ``timestamp``          Trigger timestamp of the line. BUSY: the
                                    timestamp of the first rejected trigger
 79:64       ``samples``            Output samples the DMA received for the line
                                    (0 in an in-progress descriptor, a token and
                                    a BUSY descriptor)
 95:80       ``overrange_count``    Overrange count of the line. BUSY: the number
-                                   of rejected triggers in the run (1 to 255)
+                                   of rejected triggers in the run (1 to 65,535)
 103:96      ``index``              Line-table index. BUSY: index of the entry
                                    the first rejected trigger would have used
 105:104     ``state``              0 never written, 1 in progress, 2 complete,
