@@ -131,6 +131,7 @@ module mbf_dbuf_chan
   // Load position after a skipped sample, chosen from registered terms so
   // that the late step never drives a carry chain
   timestamp_t load_skip;
+  timestamp_t load_next;
 
   assign load_skip = (load_r[LANE_W-1:0] == LANE_W'(RING_WORD_SAMPLES - 1)) ? next_word_index
                    : {load_r[TIME_W-1:LANE_W], load_r[LANE_W-1:0] + LANE_W'(1)};
@@ -232,6 +233,9 @@ module mbf_dbuf_chan
     buffer_r <= buffer_nxt;
   end
 
+  // Load position of the next cycle, held unless a word is requested or skipped
+  assign load_next = request ? next_word_index : (skip ? load_skip : load_r);
+
   // ==========================================================================
   // Window state
   // ==========================================================================
@@ -270,11 +274,7 @@ module mbf_dbuf_chan
       end else begin
         base_r <= base_r + ptr_t'(shift);
 
-        if (request) begin
-          load_r <= next_word_index;
-        end else if (skip) begin
-          load_r <= load_skip;
-        end
+        load_r <= load_next;
 
         reserve_r <= skip ? '0 : reserve_step[FILL_W-1:0];
 
