@@ -97,9 +97,9 @@ module mbf_cic
 
   assign integ_sample = {sample_r, i_sample};
   assign integ_start  = {start_r, i_start};
-  assign integ_in[0]  = STATE_W'(i_data);
 
   always_comb begin
+    integ_in[0] = STATE_W'(i_data);
     for (int k = 1; k < ORDER; k++) begin
       integ_in[k] = integ_r[k-1];
     end
@@ -128,10 +128,10 @@ module mbf_cic
   logic [STATE_W-1:0] comb_offset;
   logic [DECIM_W-1:0] norm_decim_r;
 
-  assign comb_in[0]  = integ_r[ORDER-1];
   assign comb_offset = STATE_W'(1) << (norm_shift(decim_r[LAST]) - 5'd1);
 
   always_comb begin
+    comb_in[0] = integ_r[ORDER-1];
     for (int k = 1; k < ORDER; k++) begin
       comb_in[k] = comb_diff_r[k-1];
     end

@@ -68,6 +68,7 @@ module mbf_comp
     logic                     zero;
     logic                     intact;
     logic                     group_begin;
+    logic                     ended;
     logic [INDEX_W-1:0]       index;
     logic [COMP_WEIGHT_W-1:0] weight;
   } stage_t;
@@ -279,7 +280,9 @@ module mbf_comp
   // Pending write-back for the one case where a read and a write meet in one
   // bank: the last sample of a member followed at once by the next member's
   // first sample of the same parity. It drains on the next free cycle of its
-  // bank, or is forwarded when its sample is read again.
+  // bank, or is forwarded when its sample is read again. A write-back of a
+  // group broken off by the reading item is not held, so it is lost to the
+  // read and the ended group never writes late.
   logic              pending_valid_r;
   logic              pending_bank_r;
   logic [ADDR_W-1:0] pending_addr_r;
@@ -294,6 +297,7 @@ module mbf_comp
   logic [ BANKS-1:0] drain;
   logic              superseded;
   logic              discard;
+  logic              hold;
 
   assign hit_stage2  = stage1_r.read && stage2_r.write && (stage1_bank == stage2_bank)
       && (stage1_addr == stage2_addr);
@@ -303,6 +307,7 @@ module mbf_comp
   assign superseded  = pending_valid_r && stage2_r.write && (stage2_bank == pending_bank_r)
       && (stage2_addr == pending_addr_r);
   assign discard = abandon || (start && close_drop && (role == ROLE_BYPASS));
+  assign hold = (|collide) && !stage2_r.ended && !discard;
 
   always_comb begin
     for (int p = 0; p < BANKS; p++) begin
@@ -317,7 +322,7 @@ module mbf_comp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_valid_r <= 1'b0;
-    end else if (|collide) begin
+    end else if (hold) begin
       pending_valid_r <= 1'b1;
     end else if (hit_pending || (|drain) || superseded || discard) begin
       pending_valid_r <= 1'b0;
@@ -325,7 +330,7 @@ module mbf_comp
   end
 
   always_ff @(posedge i_clk) begin
-    if (|collide) begin
+    if (hold) begin
       pending_bank_r <= stage2_bank;
       pending_addr_r <= stage2_addr;
       pending_data_r <= write_data;
@@ -482,6 +487,7 @@ module mbf_comp
     if (abandon) begin
       injected.out    = 1'b1;
       injected.marker = '{start: 1'b1, last: 1'b1, token: 1'b1, tag: held_tag_r};
+      injected.ended  = 1'b1;
     end
   end
 

@@ -151,6 +151,8 @@ module mbf_dbuf
   logic                          restart;
 
   logic                          capture_valid_r;
+  logic                          capture_new_r;
+  logic                          next_valid_r;
   timestamp_t                    capture_ts_r;
   ptr_t       [NUM_CHANNELS-1:0] capture_base_r;
 
@@ -159,8 +161,10 @@ module mbf_dbuf
   assign unmatched_start = front_line && i_front_marker.start && !line_match;
   assign line_end = i_advance && front_line && i_front_marker.last && line_match;
   assign window_free = !window_valid_r || window_done_r || line_end || unmatched_start;
+  // Two triggers in one ADC gap give two lines with one timestamp, so a
+  // capture that starts a new preload also marks a new line.
   assign restart         = capture_valid_r && window_free
-                        && (!window_valid_r || (capture_ts_r != window_ts_r));
+                        && (!window_valid_r || (capture_ts_r != window_ts_r) || capture_new_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -196,8 +200,18 @@ module mbf_dbuf
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       capture_valid_r <= 1'b0;
-    end else if (capture) begin
-      capture_valid_r <= 1'b1;
+      capture_new_r   <= 1'b0;
+      next_valid_r    <= 1'b0;
+    end else begin
+      if (capture) begin
+        capture_valid_r <= 1'b1;
+      end
+      if (i_next_valid && !next_valid_r) begin
+        capture_new_r <= 1'b1;
+      end else if (restart) begin
+        capture_new_r <= 1'b0;
+      end
+      next_valid_r <= i_next_valid;
     end
   end
 

@@ -295,10 +295,19 @@ module mbf_dbuf_chan
 
   // The view index stays below VIEW_SAMPLES. The padding only keeps the
   // multiplexer a power of two for synthesis.
+  //
+  // A clamped pair does not hold the front and can read entry 15 or 16 before
+  // the new line loads it, while the entry still holds a sample of the previous
+  // line. The flags of these two entries are cleared until they are loaded. The
+  // gate uses registered terms only, to keep it off the path of the late step.
   always_comb begin
     view = '0;
     for (int i = 0; i < VIEW_SAMPLES; i++) begin
       view[i] = buffer_r[i];
+      if ((i >= WINDOW_SAMPLES - 1) && (fill_r <= FILL_W'(i))) begin
+        view[i].lost             = 1'b0;
+        view[i].sample.overrange = 1'b0;
+      end
     end
   end
 
@@ -414,6 +423,11 @@ module mbf_dbuf_chan
     a_needed_in_window :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_shift_enable && i_need[b] && !o_window_error[b] |-> distance[b] < ptr_t'(fill_r));
+
+    a_clamp_flags_loaded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_window_error[b] && (o_lost[b] || o_sample[b].overrange)
+        |-> g_beam[b].view_index < fill_r);
   end
 
   ptr_t base_last_r;

@@ -62,12 +62,15 @@ module mbf_delay
     input  logic         [    NUM_CHANNELS-1:0][NUM_BEAMS-1:0] i_active,
     input  logic                                               i_advance,
     // DELAY drops
-    output line_event_t                                        o_event
+    output line_event_t                                        o_event,
+    // CONFIG drops found at setup
+    output line_event_t                                        o_setup_event
 );
 
   localparam int WORD_COUNT_W = $clog2(LINE_WORDS64) + 1;
   localparam int CHANNEL_COUNT_W = CHANNEL_W + 1;
   localparam int BEAT_STAGES = DIV_STAGES + 2;
+  localparam logic [ELEMENT_W-1:0] APERTURE_START_MAX = 128;
 
   typedef enum logic [1:0] {
     SH_EMPTY  = 2'd0,
@@ -105,6 +108,7 @@ module mbf_delay
   setup_state_e  setup_state_r;
   logic          accept;
   logic          setup_finish;
+  logic          setup_drop_r;
   logic          load;
   logic          load_sel;
   logic          front_start_taken;
@@ -120,7 +124,7 @@ module mbf_delay
         end
       end
       SH_SETUP: begin
-        if (setup_finish) begin
+        if (setup_finish || setup_drop_r) begin
           shadow_state_nxt = SH_READY;
         end
       end
@@ -150,9 +154,12 @@ module mbf_delay
     end
   end
 
+  // A line dropped at setup runs on as a token
   always_ff @(posedge i_clk) begin
     if (accept) begin
       shadow_req_r <= i_req;
+    end else if (setup_drop_r) begin
+      shadow_req_r.token <= 1'b1;
     end
   end
 
@@ -223,6 +230,7 @@ module mbf_delay
   ttx_t     [      NUM_BEAMS-1:0]           tx_step;
   scale_t                                   scale_r;
   logic                                     diverging;
+  logic                                     aperture_fault;
 
   logic     [CHANNEL_COUNT_W-1:0]           geo_req_r;
   logic     [CHANNEL_COUNT_W-1:0]           geo_rcv_r;
@@ -250,6 +258,9 @@ module mbf_delay
 
   assign diverging = HAS_WAVE_TX && (entry_r.tx_model == TX_DIVERGING);
 
+  // Aperture check on the registered words, ahead of the decode register
+  assign aperture_fault = (decode_line_entry(words_r).aperture_start > APERTURE_START_MAX);
+
   assign inject_source = (setup_state_r == SU_CONST) && const_focus_ready && !entry_valid_r;
   assign setup_finish  = (setup_state_r == SU_DRAIN) && const_ready
                          && (res_count_r == CHANNEL_COUNT_W'(NUM_CHANNELS));
@@ -258,9 +269,11 @@ module mbf_delay
     if (!i_rst_n) begin
       setup_state_r <= SU_IDLE;
       entry_valid_r <= 1'b0;
+      setup_drop_r  <= 1'b0;
       o_setup_done  <= 1'b0;
     end else begin
-      entry_valid_r <= (setup_state_r == SU_DECODE);
+      entry_valid_r <= (setup_state_r == SU_DECODE) && !aperture_fault;
+      setup_drop_r  <= (setup_state_r == SU_DECODE) && aperture_fault;
       o_setup_done  <= setup_finish;
       case (setup_state_r)
         SU_IDLE: begin
@@ -273,7 +286,7 @@ module mbf_delay
             setup_state_r <= SU_DECODE;
           end
         end
-        SU_DECODE: setup_state_r <= SU_CONST;
+        SU_DECODE: setup_state_r <= aperture_fault ? SU_IDLE : SU_CONST;
         SU_CONST: begin
           if (inject_source) begin
             setup_state_r <= SU_GEOM;
@@ -664,6 +677,21 @@ module mbf_delay
     o_event.overrange_count <= '0;
   end
 
+  // ==========================================================================
+  // CONFIG drop at setup
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_setup_event.valid <= 1'b0;
+    end else begin
+      o_setup_event.valid <= (setup_state_r == SU_DECODE) && aperture_fault;
+    end
+    o_setup_event.tag             <= shadow_req_r.tag;
+    o_setup_event.cause           <= DROP_CONFIG;
+    o_setup_event.flags           <= '0;
+    o_setup_event.overrange_count <= '0;
+  end
+
 `ifndef SYNTHESIS
   // ==========================================================================
   // Assertions
@@ -701,7 +729,7 @@ module mbf_delay
       setup_age_r  <= 0;
     end else if (setup_open_r) begin
       setup_age_r <= setup_age_r + 1;
-      if (o_setup_done) begin
+      if (o_setup_done || setup_drop_r) begin
         setup_open_r <= 1'b0;
       end
     end

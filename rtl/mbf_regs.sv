@@ -65,7 +65,8 @@ module mbf_regs
     input  logic                                            i_early_trigger,
     input  logic                                            i_trigger_lost,
     input  logic         [           2:0]                   i_queue_count,
-    input  logic         [           2:0]                   i_options
+    input  logic         [           2:0]                   i_options,
+    input  logic                                            i_trigger_waiting
 );
 
   // --------------------------------------------------------------------------
@@ -304,6 +305,7 @@ module mbf_regs
   logic      [          15:0] slot_count_merged;
   logic                       csr_read_only;
   logic                       csr_static;
+  logic                       csr_walk;
   logic                       csr_bad_value;
   bank_set_t                  swap_line;
   bank_set_t                  swap_frame;
@@ -334,6 +336,12 @@ module mbf_regs
       || (csr_offset == REG_SLOT_COUNT) || (csr_offset == REG_DESC_BASE)
       || (csr_offset == REG_DEAD_LO) || (csr_offset == REG_DEAD_HI)
       || (csr_offset >= REG_LANE_MAP);
+
+  // FRAME_LEN and WALK_POS are also refused while a trigger waits. The flag
+  // comes from a register of the sequencer and is judged in the setup cycle,
+  // so a write whose setup cycle meets the decision of the last waiting
+  // trigger is refused as well.
+  assign csr_walk = (csr_offset == REG_FRAME_LEN) || (csr_offset == REG_WALK_POS);
 
   assign swap_line = i_pwdata[3:0] & {NUM_TABLES{i_pstrb[0]}};
   assign swap_frame = i_pwdata[7:4] & {NUM_TABLES{i_pstrb[0]}};
@@ -373,7 +381,9 @@ module mbf_regs
   assign geo_locked = (i_paddr[12] == settled_active[TABLE_GEOM])
       || settled_pending[TABLE_GEOM] || in_use_r[TABLE_GEOM][i_paddr[12]];
 
-  assign write_error = in_csr ? (csr_read_only || (csr_static && enable_r) || csr_bad_value)
+  assign write_error = in_csr
+      ? (csr_read_only || (csr_static && enable_r) || (csr_walk && i_trigger_waiting)
+         || csr_bad_value)
       : (in_table && table_locked);
 
   assign error = !mapped || (i_pwrite && write_error);
@@ -671,10 +681,10 @@ module mbf_regs
   // --------------------------------------------------------------------------
   // Geometry scale
   // --------------------------------------------------------------------------
+  // No reset, because the scale is table data, which a reset of the block
+  // keeps.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      scale_r <= '0;
-    end else if (commit_r && held_scale) begin
+    if (commit_r && held_scale) begin
       scale_r[addr_r[12]] <= (scale_r[addr_r[12]] & ~held_mask) | (wdata_r & held_mask);
     end
   end
@@ -803,6 +813,15 @@ module mbf_regs
   a_no_write_active :
   assert property (p_no_write_active)
   else $error("mbf_regs: write reached the active bank");
+
+  property p_walk_write_idle;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (csr_write && ((held_offset == REG_WALK_POS) || (held_offset == REG_FRAME_LEN)))
+        |-> !$past(i_trigger_waiting);
+  endproperty
+  a_walk_write_idle :
+  assert property (p_walk_write_idle)
+  else $error("mbf_regs: walk setting written while a trigger waited");
 
   property p_frame_length_range;
     @(posedge i_clk) disable iff (!i_rst_n)

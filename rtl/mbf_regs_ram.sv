@@ -161,11 +161,11 @@ module mbf_regs_ram
         .o_rdata(lt_rdata[b])
     );
 
-    // Word 0 of entry 0 is mirrored so that the restart check needs no read
+    // Word 0 of entry 0 is mirrored so that the restart check needs no read.
+    // The mirror has no reset, because it must hold what the memory holds
+    // across a reset of the block.
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        o_seq_entry0[b] <= '0;
-      end else if (lt_we[b] && (apb_index == '0) && (apb_word == '0)) begin
+      if (lt_we[b] && (apb_index == '0) && (apb_word == '0)) begin
         o_seq_entry0[b] <= (o_seq_entry0[b] & ~lt_wmask) | (lt_wdata & lt_wmask);
       end
     end

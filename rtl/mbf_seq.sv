@@ -22,6 +22,7 @@ module mbf_seq
     input  tx_desc_t                            i_tx_desc,
     input  timestamp_t                          i_sample_count,
     input  logic        [GAP_COUNT_W-1:0]       i_gap_count,
+    input  logic                                i_adc_valid,
     // Firing queue head
     output logic                                o_req_valid,
     output line_req_t                           o_req,
@@ -54,7 +55,8 @@ module mbf_seq
     output logic                                o_early_trigger,
     output logic                                o_trigger_lost,
     output logic        [            2:0]       o_queue_count,
-    output logic        [            2:0]       o_options
+    output logic        [            2:0]       o_options,
+    output logic                                o_trigger_waiting
 );
 
   localparam int INTAKE_PTR_W = $clog2(INTAKE_DEPTH);
@@ -176,6 +178,26 @@ module mbf_seq
   logic      [    INTAKE_PTR_W:0] intake_left;
   logic                           decide;
 
+  // Gap count of a trigger. In the first low cycle of a gap the counter still
+  // shows the count before the gap, and from the second on it includes the
+  // gap, so a trigger in a gap takes the count of the last valid cycle. The
+  // register resets to one below the counter's reset value, because the low
+  // cycles before the first valid sample after reset are not counted as a gap.
+  logic     [GAP_COUNT_W-1:0] gaps_before_r;
+  logic     [GAP_COUNT_W-1:0] trigger_gaps;
+  trigger_t                   trigger_in;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gaps_before_r <= '1;
+    end else if (i_adc_valid) begin
+      gaps_before_r <= i_gap_count;
+    end
+  end
+
+  assign trigger_gaps = i_adc_valid ? i_gap_count : gaps_before_r;
+  assign trigger_in   = '{desc: i_tx_desc, timestamp: i_sample_count, gaps: trigger_gaps};
+
   assign intake_full   = (intake_count_r == (INTAKE_PTR_W + 1)'(INTAKE_DEPTH));
   assign intake_valid  = (intake_count_r != '0);
   assign intake_push   = i_tx_trigger && i_cfg.enable && !intake_full;
@@ -207,7 +229,7 @@ module mbf_seq
 
   always_ff @(posedge i_clk) begin
     if (intake_push && (intake_left == '0)) begin
-      head_r                <= '{desc: i_tx_desc, timestamp: i_sample_count, gaps: i_gap_count};
+      head_r                <= trigger_in;
       head_overflow_r.count <= '0;
     end else if (decide) begin
       head_r          <= second;
@@ -224,7 +246,7 @@ module mbf_seq
 
   always_ff @(posedge i_clk) begin
     if (intake_push) begin
-      intake_r[intake_wr_r] <= '{desc: i_tx_desc, timestamp: i_sample_count, gaps: i_gap_count};
+      intake_r[intake_wr_r] <= trigger_in;
     end
   end
 
@@ -843,6 +865,7 @@ module mbf_seq
   assign o_walk_pos    = walk_r;
   assign o_queue_count = queue_count_r;
   assign o_options     = {HAS_WAVE_TX, HAS_TAP, HAS_COMPOUND};
+  assign o_trigger_waiting = intake_valid;
 
   // ==========================================================================
   // Assertions
@@ -929,7 +952,89 @@ module mbf_seq
   assert property (p_req_entry)
   else $error("mbf_seq: queue head register differs from entry %0d", queue_rd_r);
 
+  // --------------------------------------------------------------------------
+  // Trigger intake
+  // --------------------------------------------------------------------------
+  logic [INTAKE_PTR_W:0] intake_wrapped;
+  logic [          31:0] arrival_r       [INTAKE_DEPTH];
+  logic [          31:0] pushed_r;
+  logic [          31:0] decided_r;
+
+  // Arrival number of every entry, for the order check
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pushed_r  <= '0;
+      decided_r <= '0;
+    end else begin
+      if (intake_push) begin
+        arrival_r[intake_wr_r] <= pushed_r;
+        pushed_r               <= pushed_r + 1'b1;
+      end
+      if (decide) begin
+        decided_r <= decided_r + 1'b1;
+      end
+    end
+  end
+
+  assign intake_wrapped = ((INTAKE_PTR_W + 1)'(intake_rd_r) + intake_count_r
+                           >= (INTAKE_PTR_W + 1)'(INTAKE_DEPTH))
+      ? (INTAKE_PTR_W + 1)'(intake_rd_r) + intake_count_r - (INTAKE_PTR_W + 1)'(INTAKE_DEPTH)
+      : (INTAKE_PTR_W + 1)'(intake_rd_r) + intake_count_r;
+
+  property p_intake_bound;
+    @(posedge i_clk) disable iff (!i_rst_n) intake_count_r <= (INTAKE_PTR_W + 1)'(INTAKE_DEPTH);
+  endproperty
+  a_intake_bound :
+  assert property (p_intake_bound)
+  else $error("mbf_seq: intake holds %0d entries", intake_count_r);
+
+  property p_intake_decide_waiting;
+    @(posedge i_clk) disable iff (!i_rst_n) decide |-> intake_valid;
+  endproperty
+  a_intake_decide_waiting :
+  assert property (p_intake_decide_waiting)
+  else $error("mbf_seq: decision with the intake empty");
+
+  // The pointers never reach the unused codes, which the entry selection
+  // relies on
+  property p_intake_pointers;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (intake_wr_r <= INTAKE_LAST) && (intake_rd_r <= INTAKE_LAST)
+        && (intake_wrapped == (INTAKE_PTR_W + 1)'(intake_wr_r));
+  endproperty
+  a_intake_pointers :
+  assert property (p_intake_pointers)
+  else $error("mbf_seq: intake pointers %0d and %0d disagree with count %0d",
+              intake_wr_r, intake_rd_r, intake_count_r);
+
+  property p_intake_count;
+    @(posedge i_clk) disable iff (!i_rst_n) (pushed_r - decided_r) == 32'(intake_count_r);
+  endproperty
+  a_intake_count :
+  assert property (p_intake_count)
+  else $error("mbf_seq: intake count %0d against %0d taken and %0d decided",
+              intake_count_r, pushed_r, decided_r);
+
+  property p_intake_order;
+    @(posedge i_clk) disable iff (!i_rst_n) decide |-> (arrival_r[intake_rd_r] == decided_r);
+  endproperty
+  a_intake_order :
+  assert property (p_intake_order)
+  else $error("mbf_seq: trigger %0d decided as number %0d", arrival_r[intake_rd_r], decided_r);
+
+  // An undecided trigger is recorded behind the newest entry
+  property p_intake_overflow_recorded;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (overflow && !overflow_lost) |=> (overflow_r[$past(intake_newest)].count
+        == $past(newest_overflow) + 1'b1);
+  endproperty
+  a_intake_overflow_recorded :
+  assert property (p_intake_overflow_recorded)
+  else $error("mbf_seq: undecided trigger not counted behind the newest entry");
+
   // Cover points
+  c_seq_intake_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) intake_full && decide);
   c_seq_line_accepted :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) accept && cause == DROP_NONE);
   c_seq_sequence_token :

@@ -60,7 +60,8 @@ module mbf_top
   localparam int EVENT_COMP = 3;
   localparam int EVENT_DMA = 4;
   localparam int EVENT_SEQ = 5;
-  localparam int EVENT_SOURCES = 6;
+  localparam int EVENT_SETUP = 6;
+  localparam int EVENT_SOURCES = 7;
   localparam int RELEASE_DMA = 0;
   localparam int RELEASE_COMP = 1;
   localparam int RELEASE_SOURCES = 2;
@@ -154,6 +155,7 @@ module mbf_top
   logic                                        trigger_lost;
   logic [2:0]                                  queue_count;
   logic [2:0]                                  options;
+  logic                                        trigger_waiting;
 
   mbf_regs u_regs (
       .i_clk           (i_clk),
@@ -208,7 +210,8 @@ module mbf_top
       .i_early_trigger (early_trigger),
       .i_trigger_lost  (trigger_lost),
       .i_queue_count   (queue_count),
-      .i_options       (options)
+      .i_options       (options),
+      .i_trigger_waiting(trigger_waiting)
   );
 
   mbf_seq #(
@@ -223,6 +226,7 @@ module mbf_top
       .i_tx_desc       (i_tx_desc),
       .i_sample_count  (sample_count),
       .i_gap_count     (gap_count),
+      .i_adc_valid     (i_adc_valid),
       .o_req_valid     (req_valid),
       .o_req           (req),
       .i_req_ready     (req_ready),
@@ -249,7 +253,8 @@ module mbf_top
       .o_early_trigger (early_trigger),
       .o_trigger_lost  (trigger_lost),
       .o_queue_count   (queue_count),
-      .o_options       (options)
+      .o_options       (options),
+      .o_trigger_waiting(trigger_waiting)
   );
 
   // --------------------------------------------------------------------------
@@ -388,7 +393,8 @@ module mbf_top
       .o_frac             (front_frac),
       .i_active           (active),
       .i_advance          (advance),
-      .o_event            (line_event[EVENT_DELAY])
+      .o_event            (line_event[EVENT_DELAY]),
+      .o_setup_event      (line_event[EVENT_SETUP])
   );
 
   // --------------------------------------------------------------------------

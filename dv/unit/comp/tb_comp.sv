@@ -154,6 +154,29 @@ module tb_comp;
     end
   end
 
+  // A held write-back drained after its group was broken off or closed. The
+  // group of the held write is that of the item in stage 2 when it was held.
+  // The group at the input is that of the latest item started before this
+  // cycle, because a drain in the cycle that an item enters still belongs to
+  // the group before it.
+  line_tag_t input_tag = '0;
+  line_tag_t pending_tag = '0;
+  int        late_writes = 0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      input_tag = '0;
+    end else begin
+      if ((|u_dut.drain) && (tag_group[pending_tag] != tag_group[input_tag])) begin
+        late_writes++;
+        fail($sformatf("late write-back of tag %0d to sample %0d after its group ended",
+                       pending_tag, 2 * u_dut.pending_addr_r + u_dut.pending_bank_r));
+      end
+      if (|u_dut.collide) pending_tag = u_dut.stage2_r.marker.tag;
+      if (in_valid && in_marker.start) input_tag = in_marker.tag;
+    end
+  end
+
   // A dropped line's event must reach the context store before its last beat
   always @(posedge i_clk) begin
     if (i_rst_n && out_valid && out_marker.last) begin
@@ -185,6 +208,8 @@ module tb_comp;
   bit        group_saturated;
   bit        held_valid = 1'b0;
   line_tag_t held_tag;
+  int        group_serial = 0;
+  int        tag_group         [LINE_TAGS];
 
   function automatic longint clamp(input longint value, input longint limit, inout bit clipped);
     if (value > limit - 1) begin
@@ -287,6 +312,8 @@ module tb_comp;
       held_valid = 1'b0;
       group_open = 1'b0;
     end
+    if (!match) group_serial++;
+    tag_group[tag] = group_serial;
     if (!place.valid) return MODEL_BYPASS;
 
     broken = (match ? group_broken : (place.member != 0)) || token || (skip != 0);
@@ -442,24 +469,26 @@ module tb_comp;
   // Reset in the middle of a member line, then a token in the first cycle
   // after it. The reset forgets the open group and its held tag.
   task automatic reset_mid_line();
-    beat_t want;
+    beat_t     want;
+    line_tag_t tag;
+    tag = take_tag();
     @(posedge i_clk);
     i_rst_n  <= 1'b0;
     in_valid <= 1'b0;
     expect_beats = expect_beats.find(x) with (x.cycle <= cycle);
     expect_events.delete();
     expect_releases.delete();
-    group_open        = 1'b0;
-    held_valid        = 1'b0;
-    line_ctx[9]       = '0;
-    line_ctx[9].cause = DROP_SEQUENCE;
+    group_open          = 1'b0;
+    held_valid          = 1'b0;
+    line_ctx[tag]       = '0;
+    line_ctx[tag].cause = DROP_SEQUENCE;
     repeat (3) @(posedge i_clk);
     i_rst_n   <= 1'b1;
     in_valid  <= 1'b1;
-    in_marker <= '{start: 1'b1, last: 1'b1, token: 1'b1, tag: 4'd9};
+    in_marker <= '{start: 1'b1, last: 1'b1, token: 1'b1, tag: tag};
     in_iq     <= '0;
     want.cycle = cycle + LATENCY + 1;
-    want.marker = '{start: 1'b1, last: 1'b1, token: 1'b1, tag: 4'd9};
+    want.marker = '{start: 1'b1, last: 1'b1, token: 1'b1, tag: tag};
     want.iq = '0;
     expect_beats.push_back(want);
   endtask
@@ -703,6 +732,42 @@ module tb_comp;
         fail("intact group after BUSY runs");
     end
 
+    // A member whose last sample is even, broken off in the next cycle by
+    // the closing line of another group. That line's read of sample 0 meets
+    // the member's write-back in bank 0. The next group reuses the sample of
+    // that write-back, at once or behind one more closing line.
+    scenario = "late_writeback";
+    hold_percent = 0;
+    foreach (ratios[r]) begin
+      if (ratios[r] == 5) continue;
+      beat_gap   = ratios[r] - 1;
+      line_decim = ratios[r] - 1;
+      for (int members = 1; members <= 2; members++) begin
+        for (int length = 3; length <= 5; length += 2) begin
+          for (int breaker = 1; breaker <= 3; breaker++) begin
+            for (int next = 0; next < 3; next++) begin
+              int next_length;
+              next_length = (next == 0) ? 2 : ((next == 1) ? length : length + 3);
+              drops_before = compound_drops;
+              for (int m = 0; m < members; m++) begin
+                send_line(take_tag(), 3, m, 40, length, DROP_NONE, 0);
+              end
+              send_line(take_tag(), 2, 1, 64, breaker, DROP_NONE, 0);
+              if (next == 2) send_line(take_tag(), 2, 1, 64, 1, DROP_NONE, 0);
+              send_group(3, next_length, -1, 0);
+              check_point($sformatf("%s R %0d members %0d length %0d breaker %0d next %0d",
+                                    scenario, ratios[r], members, length, breaker,
+                                    next_length));
+              if (compound_drops - drops_before != ((next == 2) ? 3 : 2))
+                fail("broken-off group and closing line did not each give one COMPOUND drop");
+            end
+          end
+        end
+      end
+    end
+    beat_gap   = 0;
+    line_decim = 0;
+
     // Reset in mid-traffic with a group open
     scenario = "reset";
     hold_percent = 0;
@@ -718,6 +783,7 @@ module tb_comp;
     $display(
         "paths: %0d collisions, %0d pending forwards, %0d stage forwards, %0d saturation events",
         collisions, pending_forwards, stage_forwards, saturation_events);
+    $display("late write-backs: %0d", late_writes);
     if (collisions == 0 || pending_forwards == 0 || stage_forwards == 0)
       fail("bank collision paths not reached");
     if (saturation_events == 0) fail("no saturation event");

@@ -115,6 +115,16 @@ module tb_dbuf;
   // ==========================================================================
   // Sample source
   // ==========================================================================
+  // Samples from flag_from up to flag_to carry the overrange flag. The range is
+  // only moved once every sample read afterwards lies past its end.
+  timestamp_t flag_from;
+  timestamp_t flag_to;
+
+  initial begin
+    flag_from = '0;
+    flag_to   = '0;
+  end
+
   function automatic ring_sample_t sample_of(int channel, timestamp_t index);
     logic [31:0] hash;
     ring_sample_t sample;
@@ -123,7 +133,7 @@ module tb_dbuf;
     hash             = hash * 32'h2C1B_3C6D;
     hash             = hash ^ (hash >> 12);
     sample.value     = hash[14:0];
-    sample.overrange = (hash[31:26] == 6'd0);
+    sample.overrange = (hash[31:26] == 6'd0) || ((index - flag_from) < (flag_to - flag_from));
     return sample;
   endfunction
 
@@ -197,6 +207,7 @@ module tb_dbuf;
     int                                         drift_channel;
     int                                         drift_beam;
     bit                                         drift_needed;
+    int                                         drift_start;
     int                                         far_channel;
     bit                                         expect_overrun;
     logic [GAP_COUNT_W-1:0]                     gaps;
@@ -225,6 +236,7 @@ module tb_dbuf;
     line.drift_channel  = -1;
     line.drift_beam     = 0;
     line.drift_needed   = 1'b0;
+    line.drift_start    = 0;
     line.far_channel    = -1;
     line.expect_overrun = 1'b0;
     line.gaps           = gap_count;
@@ -278,6 +290,9 @@ module tb_dbuf;
           start[c][b] = ptr_t'(mix(seed, 3000 + c * 4 + b));
         end else if (c == line.far_channel) begin
           start[c][b] = ptr_t'(line.start + 600 + offset);
+        end else if ((c == line.drift_channel) && (b == line.drift_beam) && (line.drift_start > 0))
+        begin
+          start[c][b] = ptr_t'(channel_start + line.drift_start);
         end else begin
           start[c][b] = ptr_t'(channel_start + offset);
         end
@@ -463,16 +478,21 @@ module tb_dbuf;
   // ==========================================================================
   // Expected outputs and events
   // ==========================================================================
+  // A clamped pair does not hold the front, so the testbench cannot tell
+  // whether its entry was loaded before the settle time. Such a read may or
+  // may not carry its sample's overrange flag, and open counts those flags.
   typedef struct {
     line_tag_t   tag;
     drop_cause_e cause;
     int          count;
+    int          open;
     bit          check_count;
   } event_t;
 
   event_t       event_queue      [               $];
   drop_cause_e  line_cause;
   int           line_count;
+  int           line_open;
   bit           line_ambiguous;
 
   bit           expect_valid;
@@ -493,6 +513,7 @@ module tb_dbuf;
   initial begin
     line_cause       = DROP_NONE;
     line_count       = 0;
+    line_open        = 0;
     line_ambiguous   = 1'b0;
     expect_valid     = 1'b0;
     expect_tap_valid = 1'b0;
@@ -597,6 +618,7 @@ module tb_dbuf;
     if (front_marker.start) begin
       line_cause     = DROP_NONE;
       line_count     = 0;
+      line_open      = 0;
       line_ambiguous = 1'b0;
       if (switch_cost > switch_worst) switch_worst = switch_cost;
       if (next_preloaded && (switch_cost > mode_worst[0])) mode_worst[0] = switch_cost;
@@ -664,7 +686,8 @@ module tb_dbuf;
               ))) begin
             line_ambiguous = 1'b1;
           end
-          if (sample.overrange) line_count++;
+          if (sample.overrange && known) line_count++;
+          if (sample.overrange && !known) line_open++;
         end
       end
     end
@@ -704,7 +727,8 @@ module tb_dbuf;
       endcase
       expected.tag         = current.tag;
       expected.cause       = line_cause;
-      expected.count       = (line_count > 65535) ? 65535 : line_count;
+      expected.count       = line_count;
+      expected.open        = line_open;
       expected.check_count = !current.expect_overrun;
       if ((line_cause != DROP_NONE) || (line_count != 0)) begin
         event_queue.push_back(expected);
@@ -748,19 +772,26 @@ module tb_dbuf;
              ));
       end else begin
         event_t expected;
-        expected = event_queue.pop_front();
+        int     low;
+        int     high;
+        bit     count_bad;
+        expected  = event_queue.pop_front();
+        low       = (expected.count > 65535) ? 65535 : expected.count;
+        high      = (expected.count + expected.open > 65535) ? 65535 : expected.count + expected.open;
+        count_bad = (int'(line_event.overrange_count) < low)
+                 || (int'(line_event.overrange_count) > high)
+                 || (line_event.flags.overrange !== (line_event.overrange_count != 0));
         if (line_event.tag !== expected.tag || line_event.cause !== expected.cause
-            || (expected.check_count && (int'(line_event.overrange_count) != expected.count))
-            || (expected.check_count
-                && (line_event.flags.overrange !== (expected.count != 0)))) begin
+            || (expected.check_count && count_bad)) begin
           fail($sformatf(
-               "event tag %0d cause %s count %0d, expected tag %0d cause %s count %0d",
+               "event tag %0d cause %s count %0d, expected tag %0d cause %s count %0d to %0d",
                line_event.tag,
                line_event.cause.name(),
                line_event.overrange_count,
                expected.tag,
                expected.cause.name(),
-               expected.count
+               low,
+               high
                ));
         end
       end
@@ -832,6 +863,55 @@ module tb_dbuf;
     line = new_line(KIND_BEAM);
     line_queue.push_back(line);
     wait_idle();
+  endtask
+
+  // A line whose needed pair lies above its window from the first beat on,
+  // right behind a line that left lost or overrange flags in the window
+  function automatic line_t clamp_line();
+    line_t line;
+    line               = new_line(KIND_BEAM);
+    line.length        = 64;
+    line.spread        = 2;
+    line.rate          = 50;
+    line.drift_channel = $urandom_range(NUM_CHANNELS - 1);
+    line.drift_beam    = $urandom_range(NUM_BEAMS - 1);
+    line.drift_needed  = 1'b1;
+    line.drift_start   = 20;
+    return line;
+  endfunction
+
+  task automatic run_clamp();
+    line_t line;
+    repeat (3000) @(posedge clk);
+    for (int n = 0; n < 4; n++) begin
+      while (int'(adc_count - flag_to) < 1000) @(posedge clk);
+
+      // Lost flags of an overrun line
+      line                = new_line(KIND_BEAM);
+      line.ts_offset      = -2900;
+      line.length         = 64;
+      line.idle           = 0;
+      line.expect_overrun = 1'b1;
+      line_queue.push_back(line);
+      line           = clamp_line();
+      line.ts_offset = -300;
+      line_queue.push_back(line);
+      wait_idle();
+
+      // Overrange flags of a complete line, with the next line's samples older
+      // than the flagged range
+      flag_from = adc_count;
+      flag_to   = adc_count + 800;
+      line      = new_line(KIND_BEAM);
+      line.idle = 0;
+      line_queue.push_back(line);
+      line               = clamp_line();
+      line.ts            = flag_from - 1000;
+      line.ts_set        = 1'b1;
+      line.trigger_cycle = cycle;
+      line_queue.push_back(line);
+      wait_idle();
+    end
   endtask
 
   task automatic run_adc();
@@ -962,6 +1042,7 @@ module tb_dbuf;
     if (scenario == "all" || scenario == "tap") run_tap();
     if (scenario == "all" || scenario == "edge") run_edge();
     if (scenario == "all" || scenario == "reset") run_reset();
+    if (scenario == "all" || scenario == "clamp") run_clamp();
 
     repeat (20) @(posedge clk);
     if (event_queue.size() != 0) begin

@@ -565,6 +565,7 @@ module tb_delay #(
   int last_taken_cycle;
   int switch_longest = 0;
   bit gap_open = 1'b0;
+  int out_line;
 
   always @(posedge clk) begin
     if (rst_n && setup_done) begin
@@ -589,7 +590,6 @@ module tb_delay #(
   // --------------------------------------------------------------------------
   // Front checks
   // --------------------------------------------------------------------------
-  int out_line;
   int out_k;
   int event_count[MAX_LINES];
   bit event_expected[MAX_LINES];

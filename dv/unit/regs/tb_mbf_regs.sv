@@ -151,6 +151,7 @@ module tb_mbf_regs;
   logic                                            trigger_lost;
   logic         [           2:0]                   queue_count;
   logic         [           2:0]                   options;
+  logic                                            trigger_waiting;
 
   always #5 clk = ~clk;
 
@@ -207,7 +208,8 @@ module tb_mbf_regs;
       .i_early_trigger (early_trigger),
       .i_trigger_lost  (trigger_lost),
       .i_queue_count   (queue_count),
-      .i_options       (options)
+      .i_options       (options),
+      .i_trigger_waiting(trigger_waiting)
   );
 
   // --------------------------------------------------------------------------
@@ -235,12 +237,14 @@ module tb_mbf_regs;
   logic      [63:0] lt_model      [2]            [LINE_ENTRIES] [LINE_WORDS64];
   logic      [63:0] lt_known      [2]            [LINE_ENTRIES] [LINE_WORDS64];
   logic      [63:0] entry0_model  [2];
+  logic      [63:0] entry0_known  [2];
   logic      [23:0] geo_x         [2]            [NUM_ELEMENTS];
   logic      [23:0] geo_z         [2]            [NUM_ELEMENTS];
   logic      [31:0] geo_normal    [2]            [NUM_ELEMENTS];
   logic             geo_dead      [2]            [NUM_ELEMENTS];
   logic      [ 3:0] geo_known     [2]            [NUM_ELEMENTS];
   logic      [31:0] scale_model   [2];
+  logic      [31:0] scale_known   [2];
   logic      [31:0] flop_model    [logic [17:0]];
   logic      [31:0] flop_known    [logic [17:0]];
   bank_set_t        model_active;
@@ -341,7 +345,10 @@ module tb_mbf_regs;
       return lt_model[bank][index][word][31:0];
     end else if (table_id == 1) begin
       int slot = addr[11:4];
-      if (slot == 0) return scale_model[bank];
+      if (slot == 0) begin
+        known = scale_known[bank];
+        return scale_model[bank];
+      end
       case (addr[3:2])
         2'd0: begin
           known = geo_known[bank][slot-1][0] ? '1 : '0;
@@ -392,11 +399,13 @@ module tb_mbf_regs;
       lt_known[bank][index][word] = lt_known[bank][index][word] | m64;
       if ((index == 0) && (word == 0)) begin
         entry0_model[bank] = (entry0_model[bank] & ~m64) | (d64 & m64);
+        entry0_known[bank] = entry0_known[bank] | m64;
       end
     end else if (table_id == 1) begin
       int slot = addr[11:4];
       if (slot == 0) begin
         scale_model[bank] = (scale_model[bank] & ~m) | (data & m);
+        scale_known[bank] = scale_known[bank] | m;
       end else begin
         int e = slot - 1;
         case (addr[3:2])
@@ -809,8 +818,11 @@ module tb_mbf_regs;
         end
       end
       entry0_open = line_write_open(1'b0, '0, '0) || line_write_open(1'b1, '0, '0);
-      if (!entry0_open && (seq_entry0 !== {entry0_model[1], entry0_model[0]})) begin
-        fail("entry-0 mirror differs");
+      for (int b = 0; b < 2; b++) begin
+        if (!entry0_open && (((seq_entry0[b] ^ entry0_model[b]) & entry0_known[b]) !== 0)) begin
+          fail($sformatf("entry-0 mirror bank %0d = %h, expected %h", b, seq_entry0[b],
+                         entry0_model[b]));
+        end
       end
       if (lt_req && !lt_gnt) fail("delay engine refused");
       if (seq_lt_gnt !== (seq_req_port && !lt_req)) fail("sequencer grant differs");
@@ -968,7 +980,10 @@ module tb_mbf_regs;
       end
     end
     for (int b = 0; b < 2; b++) begin
-      if (geo_scale[b] !== scale_model[b]) fail("exported scale differs");
+      if (((geo_scale[b] ^ scale_model[b]) & scale_known[b]) !== 0) begin
+        fail($sformatf("exported scale bank %0d = %h, expected %h", b, geo_scale[b],
+                       scale_model[b]));
+      end
     end
   endtask
 
@@ -1078,6 +1093,50 @@ module tb_mbf_regs;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Walk writes passed to the sequencer
+  // --------------------------------------------------------------------------
+  int          walk_writes = 0;
+  line_index_t walk_written;
+
+  always @(negedge clk) begin
+    if (rst_n && walk_we) begin
+      walk_writes++;
+      walk_written = walk_wdata;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Table words that a reset must keep
+  // --------------------------------------------------------------------------
+  // The scale and both halves of word 0 of entry 0, in both banks, with no
+  // byte at zero. Each round writes the shadow banks and swaps them in.
+  task automatic write_kept_words();
+    for (int round = 0; round < 2; round++) begin
+      logic [17:0] line_base;
+      logic [17:0] geo_base;
+      line_base = 18'h10000 + 18'(!model_active[TABLE_LINE] * 18'h8000);
+      geo_base  = 18'h20000 + 18'(!model_active[TABLE_GEOM] * 18'h1000);
+      table_access(1'b1, line_base, $urandom | 32'h0101_0101, 4'hF);
+      table_access(1'b1, line_base + 18'h4, $urandom | 32'h0101_0101, 4'hF);
+      table_access(1'b1, geo_base, $urandom | 32'h0101_0101, 4'hF);
+      request_swap(bank_set_t'((1 << TABLE_LINE) | (1 << TABLE_GEOM)), '0);
+    end
+    if ((entry0_known[0] != '1) || (entry0_known[1] != '1)) fail("entry 0 not fully written");
+    if ((scale_known[0] != '1) || (scale_known[1] != '1)) fail("scale not fully written");
+  endtask
+
+  task automatic check_kept_words(string when);
+    int errors_before = errors;
+    check_flop_tables();
+    for (int b = 0; b < 2; b++) begin
+      table_access(1'b0, 18'h20000 + 18'(b * 18'h1000), 0, 4'h0);
+      table_access(1'b0, 18'h10000 + 18'(b * 18'h8000), 0, 4'h0);
+      table_access(1'b0, 18'h10004 + 18'(b * 18'h8000), 0, 4'h0);
+    end
+    if (errors != errors_before) fail({"table words not kept ", when});
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test sequence
   // --------------------------------------------------------------------------
   initial begin
@@ -1138,7 +1197,10 @@ module tb_mbf_regs;
     model_enable  = 1'b0;
     model_in_use  = '0;
     entry0_model  = '{default: '0};
+    entry0_known  = '{default: '0};
     scale_model   = '{default: '0};
+    scale_known   = '{default: '0};
+    trigger_waiting = 1'b0;
     foreach (lt_known[b, i, w]) lt_known[b][i][w] = '0;
     foreach (geo_known[b, e]) geo_known[b][e] = '0;
     idle_inputs();
@@ -1287,6 +1349,43 @@ module tb_mbf_regs;
         if (!seen) fail("walk position write not passed on");
       end
     join
+
+    // Walk settings are refused while a trigger waits, other static
+    // registers are not
+    @(negedge clk);
+    trigger_waiting = 1'b1;
+    begin
+      int writes_before = walk_writes;
+      reg_write(18'h0002C, 32'h2, 1'b1);
+      reg_write(18'h00028, 32'h7, 1'b1);
+      reg_check(18'h00028, 32'h4);
+      reg_check(18'h0002C, 32'h5A);
+      if (cfg.frame_length !== 9'd4) fail("frame length changed by a refused write");
+      reg_write(18'h00040, 32'h0000_1200);
+      reg_check(18'h00040, 32'h0000_1200);
+      reg_write(18'h00040, 32'h0);
+
+      // The flag is judged in the setup cycle, so a write whose access phase
+      // finds the intake empty is still refused
+      fork
+        reg_write(18'h0002C, 32'h2, 1'b1);
+        begin
+          wait (psel && !penable);
+          @(posedge clk);
+          trigger_waiting <= 1'b0;
+        end
+      join
+      if (walk_writes != writes_before) fail("walk position written while a trigger waited");
+
+      // Taken once the intake is empty
+      reg_write(18'h0002C, 32'h2);
+      reg_write(18'h00028, 32'h7);
+      reg_check(18'h00028, 32'h7);
+      if (cfg.frame_length !== 9'd7) fail("frame length not taken with the intake empty");
+      if (walk_writes != writes_before + 1) fail("walk position write not passed on");
+      else if (walk_written !== 8'h02) fail("walk position data");
+      reg_write(18'h00028, 32'h4);
+    end
 
     // Unmapped addresses
     foreach (unmapped[i]) begin
@@ -1503,6 +1602,11 @@ module tb_mbf_regs;
     // The directed writes below need both shadow banks free of readers, and
     // the last random pick may have left one in use.
     set_in_use('0);
+    reg_write(18'h00008, 32'h0);
+    model_enable  = 1'b0;
+    model_active  = model_active ^ model_pending;
+    model_pending = '0;
+    write_kept_words();
 
     // Reset in the middle of a waiting transfer, then an access at once
     @(posedge clk);
@@ -1540,11 +1644,10 @@ module tb_mbf_regs;
     model_active  = '0;
     model_pending = '0;
     model_enable  = 1'b0;
-    entry0_model  = '{default: '0};
-    scale_model   = '{default: '0};
     reg_check(18'h00008, 32'h0);
     reg_check(18'h00010, 32'h0);
     check_banks();
+    check_kept_words("after reset");
     reg_check(18'h00028, 32'h1);
     table_access(1'b1, 18'h18000, 32'h1234_5678, 4'hF);
     table_access(1'b0, 18'h18000, 0, 4'h0);

@@ -49,6 +49,7 @@ module tb_mbf_seq #(
   line_status_t [  LINE_TAGS-1:0]                   line_status;
   timestamp_t                                       sample_count;
   logic         [GAP_COUNT_W-1:0]                   gap_count;
+  logic                                             adc_valid;
   logic                                             seq_lt_req;
   logic                                             seq_lt_gnt;
   logic                                             seq_yield;
@@ -69,6 +70,7 @@ module tb_mbf_seq #(
   logic                                             trigger_lost;
   logic         [            2:0]                   queue_count;
   logic         [            2:0]                   options;
+  logic                                            trigger_waiting;
   logic                                             tx_trigger;
   tx_desc_t                                         tx_desc;
   logic                                             req_valid;
@@ -138,7 +140,8 @@ module tb_mbf_seq #(
       .i_early_trigger (early_trigger),
       .i_trigger_lost  (trigger_lost),
       .i_queue_count   (queue_count),
-      .i_options       (options)
+      .i_options       (options),
+      .i_trigger_waiting(trigger_waiting)
   );
 
   mbf_seq #(
@@ -153,6 +156,7 @@ module tb_mbf_seq #(
       .i_tx_desc       (tx_desc),
       .i_sample_count  (sample_count),
       .i_gap_count     (gap_count),
+      .i_adc_valid     (adc_valid),
       .o_req_valid     (req_valid),
       .o_req           (req),
       .i_req_ready     (req_ready),
@@ -179,7 +183,8 @@ module tb_mbf_seq #(
       .o_early_trigger (early_trigger),
       .o_trigger_lost  (trigger_lost),
       .o_queue_count   (queue_count),
-      .o_options       (options)
+      .o_options       (options),
+      .o_trigger_waiting(trigger_waiting)
   );
 
   assign events[0] = seq_event;
@@ -537,17 +542,19 @@ module tb_mbf_seq #(
         expected = m_alloc_expected.pop_front();
         if (alloc_ctx !== expected) begin
           fail($sformatf(
-               "allocation ctx seq %0d index %0d desc %0d banks %b cause %s, expected seq %0d index %0d desc %0d banks %b cause %s",
+               "allocation ctx seq %0d index %0d desc %0d banks %b cause %s gaps %0d, expected seq %0d index %0d desc %0d banks %b cause %s gaps %0d",
                alloc_ctx.seq,
                alloc_ctx.index,
                alloc_ctx.tx_desc,
                alloc_ctx.banks,
                alloc_ctx.cause.name(),
+               alloc_ctx.adc_gaps,
                expected.seq,
                expected.index,
                expected.tx_desc,
                expected.banks,
-               expected.cause.name()
+               expected.cause.name(),
+               expected.adc_gaps
                ));
         end
       end
@@ -695,6 +702,36 @@ module tb_mbf_seq #(
     @(posedge clk);
     tx_trigger <= 1'b0;
     repeat (spacing - 1) @(posedge clk);
+    check_tail();
+  endtask
+
+  // Gap of the given number of low cycles with one trigger in each listed low
+  // cycle (1 is the first), the counter stepped as the conditioning unit steps
+  // it. Low cycles since reset are no gap, so the counter is still at 0 and
+  // their triggers are expected one below it.
+  task automatic fire_gap(int descs[$], int length, int low_cycles[$], bit counted = 1'b1);
+    int prior;
+    int expected;
+    int k;
+    prior    = counted ? int'(gap_count) : 0;
+    expected = counted ? prior : prior - 1;
+    k        = 0;
+    for (int n = 1; n <= length; n++) begin
+      @(posedge clk);
+      adc_valid  <= 1'b0;
+      gap_count  <= 8'(prior + ((counted && (n > 1)) ? 1 : 0));
+      tx_trigger <= (k < low_cycles.size()) && (low_cycles[k] == n);
+      if ((k < low_cycles.size()) && (low_cycles[k] == n)) begin
+        tx_desc <= tx_desc_t'(descs[k]);
+        @(negedge clk);
+        if (m_enable) model_trigger(descs[k], sample_count, expected);
+        k++;
+      end
+    end
+    @(posedge clk);
+    adc_valid  <= 1'b1;
+    tx_trigger <= 1'b0;
+    repeat (DECIDE_CYCLES) @(posedge clk);
     check_tail();
   endtask
 
@@ -940,6 +977,7 @@ module tb_mbf_seq #(
     tx_trigger       = 1'b0;
     tx_desc          = '0;
     gap_count        = '0;
+    adc_valid        = 1'b0;
     req_ready        = 1'b0;
     release_valid    = '0;
     release_tag      = '0;
@@ -984,7 +1022,7 @@ module tb_mbf_seq #(
     if (alloc_count != 0) fail("trigger while disabled was taken");
     set_enable(1'b1);
     reg_write(18'h0002C, 32'h2, 1'b1);
-    fire(10);
+    fire_gap('{10}, 4, '{3}, 1'b0);
     fire(11);
     fire(12);
     fire(13);
@@ -995,6 +1033,20 @@ module tb_mbf_seq #(
     fire(13);
     drain();
     if (m_token_count[DROP_SEQUENCE] != 1) fail("mismatch not seen as a token");
+
+    // ------------------------------------------------------------------------
+    // Triggers in ADC gaps: first, middle and last low cycle, a gap of one
+    // cycle, then two in one gap
+    // ------------------------------------------------------------------------
+    fire_gap('{10}, 5, '{1});
+    fire_gap('{11}, 5, '{3});
+    fire_gap('{12}, 5, '{5});
+    fire_gap('{13}, 1, '{1});
+    drain();
+    fire_gap('{10, 11}, 5, '{2, 4});
+    fire(12);
+    fire(13);
+    drain();
 
     // ------------------------------------------------------------------------
     // Restart after a missing and after an extra trigger
