@@ -34,10 +34,19 @@ module mbf_seq_checker
     input logic                          i_decide,
     input logic                          i_frame_changed,
     input logic                          i_carry,
+    // Stream and restart targets inside the sequencer
+    input line_index_t                   i_walk_pos,
+    input logic        [            2:0] i_stream_owned,
+    input logic                          i_stream_head,
+    input logic        [            1:0] i_restart_valid,
+    input line_index_t [            1:0] i_restart_index,
+    input line_index_t [            1:0] i_restart_target,
     // Request to follow, and high while the stimulus keeps the interface
     // rules under which no trigger is lost
     input logic                          i_track,
-    input logic                          i_lossless
+    input logic                          i_lossless,
+    // High while the triggers are also two or more cycles apart
+    input logic                          i_spaced
 );
 
   logic       [               4:0] intake_count;
@@ -252,5 +261,64 @@ module mbf_seq_checker
   endproperty
   a_intake_room :
   assert property (p_intake_room);
+
+  property p_spaced_wait;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_lossless || !i_spaced)
+    (i_tx_trigger && i_enable) |-> (intake_count < 5'd3);
+  endproperty
+  a_spaced_wait :
+  assert property (p_spaced_wait);
+
+  // --------------------------------------------------------------------------
+  // Missed decisions ahead, while every walk and frame length write since
+  // reset has found the intake drained
+  // --------------------------------------------------------------------------
+  logic       drained_r;
+  logic [1:0] kept;
+  logic [1:0] settled;
+  logic [2:0] stream_debt;
+  logic [2:0] restart_debt;
+  logic [5:0] debt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drained_r <= 1'b1;
+    end else if (!i_lossless || ((i_walk_we || i_frame_changed) && (intake_count != '0))) begin
+      drained_r <= 1'b0;
+    end
+  end
+
+  for (genvar w = 0; w < 2; w++) begin : g_kept
+    assign kept[w] = i_restart_valid[w] && (i_restart_index[w] == i_restart_target[w]);
+  end
+
+  assign settled[0]  = kept[0] || (i_walk_pos == i_restart_target[0]) || (i_walk_pos == '0);
+  assign settled[1]  = kept[1] || (i_walk_pos == i_restart_target[1]);
+  assign stream_debt = (i_stream_owned >= 3'd2) ? 3'd0 : 3'd2 - i_stream_owned;
+
+  always_comb begin
+    case (settled)
+      2'b11: restart_debt = 3'd0;
+      2'b01:
+      restart_debt = ((i_walk_pos == i_restart_target[0]) && (i_stream_owned == 3'd1)
+                               && i_stream_head) ? 3'd0 : 3'd1;
+      2'b10: restart_debt = 3'd2;
+      default: restart_debt = 3'd3;
+    endcase
+  end
+
+  assign debt = 6'(intake_count) + 6'(stream_debt) + 6'(restart_debt);
+
+  property p_own_none;
+    @(posedge i_clk) disable iff (!i_rst_n || !drained_r || !i_lossless) own_count == '0;
+  endproperty
+  a_own_none :
+  assert property (p_own_none);
+
+  property p_debt;
+    @(posedge i_clk) disable iff (!i_rst_n || !drained_r || !i_lossless) debt <= 6'd6;
+  endproperty
+  a_debt :
+  assert property (p_debt);
 
 endmodule

@@ -5,7 +5,9 @@
 module mbf_seq_formal
   import mbf_pkg::*;
 #(
-    parameter bit LOSSLESS = 1'b0
+    parameter bit LOSSLESS       = 1'b0,
+    parameter bit DRAINED_WRITES = 1'b0,
+    parameter bit SPACED         = 1'b0
 ) (
     input logic                                i_clk,
     input logic                                i_rst_n,
@@ -49,6 +51,7 @@ module mbf_seq_formal
   logic        [2:0] queue_count;
   logic        [2:0] options;
 
+  // Triggers come with a valid sample, so the gap count is taken as given
   mbf_seq #(
       .INTAKE_DEPTH(INTAKE_DEPTH)
   ) u_dut (
@@ -59,6 +62,7 @@ module mbf_seq_formal
       .i_tx_desc       (i_tx_desc),
       .i_sample_count  (i_sample_count),
       .i_gap_count     (i_gap_count),
+      .i_adc_valid     (1'b1),
       .o_req_valid     (req_valid),
       .o_req           (req),
       .i_req_ready     (i_req_ready),
@@ -417,6 +421,51 @@ module mbf_seq_formal
         assume (!i_cfg.enable || (i_cfg.frame_length == frame_length_r));
         assume (i_seq_lt_gnt && !i_seq_yield);
         assume (i_free_valid || (queue_count != '0));
+        if (DRAINED_WRITES) begin
+          assume (!(i_walk_we || (i_cfg.frame_length != frame_length_r)) || (intake_count == '0));
+        end
+      end
+    end
+
+    // Triggers two or more cycles apart, with the register bus at its own
+    // pace. One APB transfer ends at most every second cycle, so the enable,
+    // WALK_POS and FRAME_LEN change in separate cycles at least two apart, and
+    // word 0 writes are reported at most every second cycle.
+    if (SPACED) begin : g_spaced
+      logic taken_r;
+      logic enable_r;
+      logic written_r;
+      logic setting_r;
+      logic setting;
+
+      assign setting = i_walk_we || (i_cfg.enable != enable_r)
+          || (i_cfg.frame_length != frame_length_r);
+
+      always_ff @(posedge i_clk) begin
+        taken_r   <= i_tx_trigger && i_cfg.enable && i_rst_n;
+        enable_r  <= i_cfg.enable;
+        written_r <= i_seq_lt_written && i_rst_n;
+        setting_r <= setting && i_rst_n;
+      end
+
+      always_comb begin
+        if (i_rst_n) begin
+          assume (!(i_tx_trigger && i_cfg.enable && taken_r));
+          assume ((i_cfg.frame_length != '0) && (i_cfg.frame_length <= (LINE_INDEX_W + 1)'(LINE_ENTRIES)));
+          assume (!(i_seq_lt_written && written_r));
+          assume (!(setting && setting_r));
+          assume ((2'(i_walk_we) + 2'(i_cfg.enable != enable_r)
+                   + 2'(i_cfg.frame_length != frame_length_r)) <= 2'd1);
+        end
+      end
+    end
+
+    // Fewer than three waiting triggers also leave room in the shipped intake
+    if (SPACED) begin : g_spaced_check
+      always_comb begin
+        if (check) begin
+          a_spaced_wait : assert (!(i_tx_trigger && i_cfg.enable) || (intake_count < 5'd3));
+        end
       end
     end
 
@@ -424,6 +473,53 @@ module mbf_seq_formal
       if (check) begin
         a_intake_room :
         assert (!(i_tx_trigger && i_cfg.enable) || (intake_count < 5'(INTAKE_DEPTH)));
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Missed decisions ahead, for the induction of the drained task
+  // --------------------------------------------------------------------------
+  // A trigger waits only for a missed decision, so the waiting triggers and
+  // the decisions that the stream and the restart targets can still miss add
+  // up to at most six. A short stream misses one decision per missing word. A
+  // restart without the word of next(0) misses two, and one without the word
+  // of next(next(0)) misses one more where the walk goes on from next(0),
+  // unless that word is already the one missing from a stream of one word at
+  // next(0). A walk at a target or at entry 0 sets up that target's word.
+  if (LOSSLESS && DRAINED_WRITES) begin : g_drained
+    logic [1:0] kept;
+    logic [1:0] settled;
+    logic [2:0] stream_debt;
+    logic [2:0] restart_debt;
+    logic [5:0] debt;
+
+    for (genvar w = 0; w < 2; w++) begin : g_kept
+      assign kept[w] = u_dut.restart_valid_r[w]
+          && (u_dut.restart_index_r[w] == u_dut.restart_target[w]);
+    end
+
+    assign settled[0] = kept[0] || (u_dut.walk_r == u_dut.restart_position) || (u_dut.walk_r == '0);
+    assign settled[1] = kept[1] || (u_dut.walk_r == u_dut.restart_second);
+    assign stream_debt = (u_dut.owned >= 3'd2) ? 3'd0 : 3'd2 - u_dut.owned;
+
+    always_comb begin
+      case (settled)
+        2'b11: restart_debt = 3'd0;
+        2'b01:
+        restart_debt = ((u_dut.walk_r == u_dut.restart_position) && (u_dut.owned == 3'd1)
+                        && u_dut.head_valid) ? 3'd0 : 3'd1;
+        2'b10: restart_debt = 3'd2;
+        default: restart_debt = 3'd3;
+      endcase
+    end
+
+    assign debt = 6'(intake_count) + 6'(stream_debt) + 6'(restart_debt);
+
+    always_comb begin
+      if (check) begin
+        h_own_none : assert (own_count == '0);
+        h_debt : assert (debt <= 6'd6);
       end
     end
   end

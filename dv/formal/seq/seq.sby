@@ -5,25 +5,44 @@
 #           unbounded by k-induction (k = 4)
 #   burst   every trigger decided with triggers in any cycle, under the
 #           interface rules on table writes, walk writes and free tags and
-#           without line setup reads, bounded at 8 cycles from reset
+#           without line setup reads, bounded at 8 cycles from reset (the
+#           intake can be full at a trigger 15 cycles after reset)
+#   drained the burst property where WALK_POS and FRAME_LEN change only while
+#           no trigger waits, unbounded by k-induction (k = 2)
+#   spaced  triggers two or more cycles apart under the burst task's rules and
+#           a register bus that ends a transfer at most every second cycle,
+#           with WALK_POS and FRAME_LEN written while triggers wait: fewer
+#           than three triggers wait at each trigger, so every trigger is
+#           decided, unbounded by PDR
 
 [tasks]
 order
 burst
+drained
+spaced
 
 [options]
 order: mode prove
 order: depth 4
 burst: mode bmc
 burst: depth 8
+drained: mode prove
+drained: depth 2
+spaced: mode prove
 
 [engines]
-smtbmc bitwuzla
+order: smtbmc bitwuzla
+burst: smtbmc bitwuzla
+drained: smtbmc bitwuzla
+spaced: abc pdr
 
 [script]
 order: read_slang -D SYNTHESIS --top mbf_seq_formal mbf_pkg.sv mbf_seq.sv mbf_seq_shadow.sv mbf_seq_formal.sv
 burst: read_slang -D SYNTHESIS -G LOSSLESS=1 --top mbf_seq_formal mbf_pkg.sv mbf_seq.sv mbf_seq_shadow.sv mbf_seq_formal.sv
+drained: read_slang -D SYNTHESIS -G LOSSLESS=1 -G DRAINED_WRITES=1 --top mbf_seq_formal mbf_pkg.sv mbf_seq.sv mbf_seq_shadow.sv mbf_seq_formal.sv
+spaced: read_slang -D SYNTHESIS -G LOSSLESS=1 -G SPACED=1 --top mbf_seq_formal mbf_pkg.sv mbf_seq.sv mbf_seq_shadow.sv mbf_seq_formal.sv
 prep -top mbf_seq_formal
+spaced: chformal -assert -remove t:$check n:g_lossless.g_spaced_check.a_spaced_wait %d
 
 [files]
 ../../../rtl/mbf_pkg.sv

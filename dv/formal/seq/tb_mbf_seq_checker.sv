@@ -49,6 +49,7 @@ module tb_mbf_seq_checker;
   logic        [            2:0]       options;
   logic                                track;
   logic                                lossless;
+  logic                                spaced;
 
   always #5 clk = ~clk;
 
@@ -62,6 +63,7 @@ module tb_mbf_seq_checker;
       .i_tx_desc       (tx_desc),
       .i_sample_count  (sample_count),
       .i_gap_count     (gap_count),
+      .i_adc_valid     (1'b1),
       .o_req_valid     (req_valid),
       .o_req           (req),
       .i_req_ready     (req_ready),
@@ -119,8 +121,15 @@ module tb_mbf_seq_checker;
       .i_decide        (u_dut.decide),
       .i_frame_changed (u_dut.frame_changed),
       .i_carry         (u_dut.carry),
+      .i_walk_pos      (walk_pos),
+      .i_stream_owned  (u_dut.owned),
+      .i_stream_head   (u_dut.head_valid),
+      .i_restart_valid (u_dut.restart_valid_r),
+      .i_restart_index (u_dut.restart_index_r),
+      .i_restart_target(u_dut.restart_target),
       .i_track         (track),
-      .i_lossless      (lossless)
+      .i_lossless      (lossless),
+      .i_spaced        (spaced)
   );
 
   // --------------------------------------------------------------------------
@@ -152,7 +161,11 @@ module tb_mbf_seq_checker;
   int   refused = 0;
   int   lossless_triggers = 0;
   int   back_to_back = 0;
+  int   drained = 0;
+  int   spaced_triggers = 0;
+  int   spaced_waits = 0;
   logic trigger_last = 1'b0;
+  logic written_last = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -169,7 +182,11 @@ module tb_mbf_seq_checker;
       refused += int'(seq_lt_req && !seq_lt_gnt);
       lossless_triggers += int'(lossless && tx_trigger);
       back_to_back += int'(lossless && tx_trigger && trigger_last);
+      drained += int'(lossless && u_check.drained_r);
+      spaced_triggers += int'(spaced && tx_trigger && cfg.enable);
+      spaced_waits += int'(spaced && tx_trigger && cfg.enable && (u_check.intake_count != '0));
       trigger_last <= tx_trigger;
+      written_last <= seq_lt_written;
     end
   end
 
@@ -177,11 +194,23 @@ module tb_mbf_seq_checker;
     // mode 0: dense triggers, 1: consumer stalled, 2: triggers in bursts down
     // to one per cycle under the interface rules, which lose nothing
     logic quiet;
+    logic spacing;
     lossless <= (mode == 2);
 
-    if (mode == 2) begin
-      // Bursts of triggers every cycle or every second cycle, then pauses
-      quiet = ((cycle / 40) % 3) == 2;
+    // The last lossless phase keeps triggers two or more cycles apart, lets
+    // the walk and frame writes meet waiting triggers and paces the register
+    // bus. Its check starts once the phase before has drained.
+    spacing = (mode == 2) && ((cycle / PHASE) == 8);
+    spaced <= spacing && ((cycle % PHASE) >= 200);
+
+    if (spacing) begin
+      tx_trigger <= !trigger_last && ($urandom_range(3) != 0);
+    end else if (mode == 2) begin
+      // Bursts of triggers every cycle or every second cycle, then pauses.
+      // In the phase after the mid-run reset the triggers also stop ahead of
+      // each walk write, so that the intake has drained when it comes.
+      quiet = (((cycle / 40) % 3) == 2)
+          || (((cycle / PHASE) == 5) && ((cycle % 400) >= 88) && ((cycle % 400) < 103));
       tx_trigger <= !quiet && (((cycle / 80) % 2 == 0) || (cycle % 2 == 0));
     end else begin
       tx_trigger <= ($urandom_range(99) < ((mode == 1) ? 30 : 15));
@@ -218,7 +247,9 @@ module tb_mbf_seq_checker;
     // The register file takes no table write while the sequencer reads, and
     // flags a word 0 write in the cycle after it lands
     seq_lt_written_index <= line_index_t'($urandom_range(3));
-    if (mode == 2) begin
+    if (spacing) begin
+      seq_lt_written <= !seq_lt_req && !written_last && ($urandom_range(1) == 0);
+    end else if (mode == 2) begin
       seq_lt_written <= !seq_lt_req && ($urandom_range(3) == 0);
     end else begin
       seq_lt_written <= ($urandom_range(19) == 0);
@@ -247,7 +278,11 @@ module tb_mbf_seq_checker;
       walk_we <= 1'b1;
     end else if ((cycle % 400) == 103) begin
       walk_we <= 1'b0;
+    end else if (spacing && ((cycle % 400) == 104)) begin
+      cfg.frame_length <= 9'($urandom_range(1, 12));
     end else if ((cycle % 400) == 105) begin
+      cfg.enable <= !spacing;
+    end else if ((cycle % 400) == 106) begin
       cfg.enable <= 1'b1;
     end else begin
       walk_we <= 1'b0;
@@ -282,6 +317,7 @@ module tb_mbf_seq_checker;
     walk_wdata       = '0;
     track            = 1'b0;
     lossless         = 1'b0;
+    spaced           = 1'b0;
     repeat (4) @(posedge clk);
 
     for (cycle = 0; cycle < CYCLES; cycle++) begin
@@ -295,6 +331,7 @@ module tb_mbf_seq_checker;
       @(negedge clk);
       rst_n          <= 1'b1;
       lossless       <= 1'b0;
+      spaced         <= 1'b0;
       cfg.enable     <= 1'b1;
       walk_we        <= 1'b0;
       seq_lt_written <= 1'b0;
@@ -309,12 +346,13 @@ module tb_mbf_seq_checker;
     repeat (4) @(posedge clk);
 
     $display(
-        "accepts %0d, tokens %0d, BUSY runs %0d, saturated runs %0d, losses %0d, run items %0d, undecided %0d, refused reads %0d, lossless triggers %0d, back to back %0d",
+        "accepts %0d, tokens %0d, BUSY runs %0d, saturated runs %0d, losses %0d, run items %0d, undecided %0d, refused reads %0d, lossless triggers %0d, back to back %0d, drained cycles %0d, spaced triggers %0d, spaced triggers that wait %0d",
         accepts, tokens, busy_runs, saturated_runs, losses, run_items, undecided, refused,
-        lossless_triggers, back_to_back);
+        lossless_triggers, back_to_back, drained, spaced_triggers, spaced_waits);
     if ((accepts < 1000) || (tokens == 0) || (busy_runs == 0) || (saturated_runs == 0)
         || (losses == 0) || (run_items == 0) || (undecided == 0) || (refused == 0)
-        || (lossless_triggers < 1000) || (back_to_back < 1000)) begin
+        || (lossless_triggers < 1000) || (back_to_back < 1000) || (drained < 3000)
+        || (spaced_triggers < 1000) || (spaced_waits < 100)) begin
       $display("FAIL tb_mbf_seq_checker stimulus missed a case");
       $fatal(1);
     end
