@@ -616,12 +616,13 @@ def slot_cause(cause, report, entry, lanes, stride, grouped=False):
     reported (LineResult.report). A line whose words pass the end of its
     slot is dropped by the DMA with OVERFLOW. An upstream cause reported no
     later than the front takes the last sample of the first word that does
-    not fit wins, since that word leaves the packer 46 cycles or more after
-    the sample. The DMA's drop wins when the report comes so much later that
-    the word has left the packer DMA_DROP_MAX cycles before it even without
-    front holds. The interface specification does not time the DMA's drop,
-    so that figure is the model's own, and a report between the two stops
-    the model with Undecided. The descriptor of a group place shows COMPOUND
+    not fit wins, since that word leaves the packer exactly PACKER_LATENCY
+    cycles after the sample (46 without compounding) and the DMA drops the
+    line no sooner. The DMA's drop wins when the report comes so much later
+    that the word has left the packer DMA_DROP_MAX cycles before it even
+    without front holds. The interface specification gives the DMA's drop
+    no upper bound, so that figure is the model's own, and a report between
+    the two stops the model with Undecided. The descriptor of a group place shows COMPOUND
     for any cause.
     """
     count = max(entry.length, 1)
@@ -1053,6 +1054,15 @@ def config_fails(entry, build):
     return any(checks)
 
 
+def aperture_fails(entry):
+    """True when the aperture of an entry passes the last element.
+
+    The sequencer reads word 0 only, so such an entry is decided as a line and
+    dropped with CONFIG at its setup.
+    """
+    return entry.aperture_start > MAX_ELEMENTS - CHANNELS
+
+
 class Walker:
     """Scan walk of section 6.2, one decided trigger at a time."""
 
@@ -1104,7 +1114,8 @@ MIN_INTERVAL   = 144          # shortest firing interval of a short line
 SWITCH_MAX     = 16           # cycles a line switch may lose
 COND_LATENCY   = 4            # ADC pins to the delay buffer's input
 SETUP_MIN      = 120          # below the 126-cycle setup with every read granted at once
-SETUP_MAX      = 128          # leaving the queue to setup done, at most
+SETUP_TIME     = 126          # leaving the queue to setup done
+SETUP_MAX      = 128          # setup budget of the delay engine, margin of the firing plans
 LOAD_MAX       = 31           # ADC pins of the newest needed sample to its beat, at most
 INTAKE         = 20
 SPACED_MIN     = 2            # triggers this far apart never find the intake full
@@ -1175,6 +1186,8 @@ class Firing:
     release: tuple = (0, 0)          # tag release with the last descriptor
     adc: bool = False
     early: bool = False
+    in_gap: bool = False             # taken in a cycle with ADC valid low
+    setup_config: bool = False       # line dropped with CONFIG at setup
 
 
 def _bounds_of_line(firing, leave, previous_end):
@@ -1189,7 +1202,7 @@ def _bounds_of_line(firing, leave, previous_end):
     # after that.
     data = firing.timestamp + np.maximum.accumulate(needed - np.arange(count)) + np.arange(count)
     first_lo = max(leave[0] + SETUP_MIN, previous_end[0] + 1)
-    first_hi = max(leave[1] + SETUP_MAX, previous_end[1]) + SWITCH_MAX + 1
+    first_hi = max(leave[1] + SETUP_TIME, previous_end[1]) + SWITCH_MAX + 1
     time_lo = np.maximum(first_lo + np.arange(count), data + 1)
     time_hi = np.maximum(first_hi + np.arange(count), data + LOAD_MAX)
     return time_lo, time_hi, nearest, needed
@@ -1224,7 +1237,9 @@ def _late_pairs(firing, time_lo, time_hi):
     lag_hi = time_hi[:, None, None] - firing.timestamp - ptr
     late = np.zeros_like(active)
     # The buffer counts its lag from its input, which is COND_LATENCY cycles
-    # behind the ADC pins that the model's time follows.
+    # behind the ADC pins that the model's time follows. At the pins the kept
+    # bound is LAG_KEPT + COND_LATENCY only while every cycle is valid, so
+    # LAG_KEPT itself is used, which also holds across an ADC gap.
     late[0] = lag_lo[0] > LAG_LOST + COND_LATENCY
     open_pairs = active & ~late & (lag_hi > LAG_KEPT)
     if not (active & late)[0].any() and open_pairs.any():
@@ -1276,6 +1291,13 @@ class _Sequencer:
             item.start = (max(item.leave[0], self.previous_end[0] + 1),
                           max(item.leave[1], self.previous_end[1] + SWITCH_MAX + 1))
             item.end = item.start
+        elif item.setup_config:
+            # A line dropped at setup passes the front as a token, no later
+            # than a line would start there
+            item.start = (max(item.leave[0], self.previous_end[0] + 1),
+                          max(item.leave[1] + SETUP_TIME, self.previous_end[1]) + SWITCH_MAX + 1)
+            item.end = item.start
+            self.setups.append((item.leave[0], item.leave[1] + SETUP_READ_LAG))
         else:
             time_lo, time_hi, _, _ = _bounds_of_line(item, item.leave, self.previous_end)
             item.start = (int(time_lo[0]), int(time_hi[0]))
@@ -1342,7 +1364,7 @@ def timing(triggers, walker, prepare, stalls=()):
 
     Lines leave the four-entry firing queue for the delay engine's shadow
     line in the cycle after the line ahead of them has taken its start beat,
-    are set up in SETUP_MIN to SETUP_MAX cycles and lose at most SWITCH_MAX
+    are set up in SETUP_MIN to SETUP_TIME cycles and lose at most SWITCH_MAX
     cycles at the switch after the later of their setup and the previous
     line's last beat. A line or token holds one of 16 tags from its decision
     to its last descriptor, which the bus cannot write inside a stall (start,
@@ -1429,9 +1451,16 @@ def _early_flags(firings):
 
 
 def _adc_causes(firings, gaps):
-    """Marks the lines that an ADC valid gap before sample g falls inside."""
+    """Marks the lines that an ADC valid gap before sample g falls inside.
+
+    A trigger taken inside a gap carries the first sample after it as its
+    timestamp, and its own cycle counts as a cycle of the gap.
+    """
     for firing in firings:
-        if firing.busy or firing.cause != DROP_NONE:
+        if firing.busy or firing.cause != DROP_NONE or firing.setup_config:
+            continue
+        if firing.in_gap:
+            firing.adc = True
             continue
         for sample, _ in gaps:
             if not firing.timestamp < sample:
@@ -1457,7 +1486,9 @@ def run(block, codes, overrange, triggers, build=None, gaps=(), info=None, stall
 
     Codes and overrange are (64 lanes, samples), ADC sample index on axis 1.
     Triggers are (sample index, tx_desc) in time order and gaps (sample index,
-    cycles) are ADC valid gaps before that sample. The stream must reach past
+    cycles) are ADC valid gaps before that sample. A trigger (sample index,
+    tx_desc, True) is taken inside the gap before that sample, and the model
+    takes it as if in the cycle of that sample. The stream must reach past
     the last sample that any line needs, because a sample outside it counts as
     overwritten in the ring.
 
@@ -1478,11 +1509,17 @@ def run(block, codes, overrange, triggers, build=None, gaps=(), info=None, stall
 
     def prepare(firing):
         firing.entry = block.entry(firing.index)
-        if firing.cause == DROP_NONE:
+        if firing.cause == DROP_NONE and aperture_fails(firing.entry):
+            firing.setup_config = True
+        elif firing.cause == DROP_NONE:
             firing.pairs = needed_pairs(firing.entry, tables, build.has_wave_tx,
                                         build.accept_cutoff)
 
+    in_gap = [len(t) > 2 and bool(t[2]) for t in triggers]
+    triggers = [(t[0], t[1]) for t in triggers]
     firings, sequence = timing(triggers, Walker(block, build), prepare, stalls)
+    for firing, inside in zip(firings, in_gap):
+        firing.in_gap = inside
     numbers = {id(f): n for n, f in enumerate(firings)}
     _early_flags(firings)
     _adc_causes(firings, gaps)
@@ -1531,7 +1568,7 @@ def run(block, codes, overrange, triggers, build=None, gaps=(), info=None, stall
         number = numbers[id(firing)]
         entry = firing.entry
         result = None
-        if not firing.busy and firing.cause == DROP_NONE:
+        if not firing.busy and firing.cause == DROP_NONE and not firing.setup_config:
             result = line(values, flags, firing.timestamp, entry, tables, build.has_wave_tx,
                           build.accept_cutoff, firing.late, firing.pairs, firing.adc)
         size = _place(entry)
@@ -1578,7 +1615,10 @@ def run(block, codes, overrange, triggers, build=None, gaps=(), info=None, stall
         if result is not None:
             cause = slot_cause(result.cause, result.report, entry, 2 if entry.tap else beams,
                                stride)
-        if result is None:
+        if firing.setup_config:
+            descriptors.append(Descriptor(firing.index, firing.timestamp, 3, DROP_CONFIG,
+                                          flags=FLAG_EARLY if firing.early else 0))
+        elif result is None:
             descriptors.append(Descriptor(firing.index, firing.timestamp, 3, firing.cause))
         elif cause != DROP_NONE:
             descriptors.append(Descriptor(firing.index, firing.timestamp, 3, cause,

@@ -33,6 +33,8 @@ SWITCH         = 16           # line switch allowance, cycles
 SETUP          = 140          # trigger to first output sample, cycles
 APB_SPACING    = 6            # samples between posted table writes
 DROP_OTHER     = -1
+WIDE_FROM      = 161          # first seed of the widened draw
+WIDE_GAP       = (1, 65)      # ADC gap cycles of a widened seed
 EVENT_ORDER    = {"X": 0, "E": 1, "G": 2, "W": 3, "R": 4, "S": 5, "T": 6}
 PROBES         = ("linear", "convex", "phased")
 TX_KINDS       = ("focused", "plane", "diverging")
@@ -314,6 +316,45 @@ def config_fault(rng, entry):
     return entry, str(fault)
 
 
+def wide_config_fault(rng, entry, options):
+    """Entry that fails a check of word 0 that config_fault leaves out."""
+    faults = ["compound_length"]
+    if "plane" not in options["tx_kinds"]:
+        faults.append("wave")
+    if not options.get("taps", True):
+        faults.append("tap")
+    if not options.get("groups", True):
+        faults.append("compound")
+    fault = str(rng.choice(faults))
+    entry = replace(entry)
+    if fault == "compound_length":
+        entry.decimation = int(rng.integers(2, 5))
+        entry.length = 4096 * entry.decimation + int(rng.integers(1, 200))
+        entry.comp_members_minus_one = int(rng.integers(1, 4))
+        entry.comp_member, entry.comp_weight = 0, 64
+    elif fault == "wave":
+        entry.tx_model = str(rng.choice(["plane", "diverging"]))
+    elif fault == "tap":
+        entry.tap = True
+    else:
+        entry.comp_members_minus_one, entry.comp_weight = 1, 64
+    return entry, fault
+
+
+def widen_decimation(rng, specs):
+    """Every decimation of 1 to 16, on lines alone and on whole groups."""
+    index = 0
+    while index < len(specs):
+        spec = specs[index]
+        count = spec.entry.comp_members_minus_one + 1 if spec.kind == "group" else 1
+        if spec.kind in ("beam", "group") and rng.random() < 0.4:
+            low = 2 if spec.entry.beams_minus_one >= 2 else 1
+            decimation = int(rng.integers(low, 17))
+            for member in specs[index:index + count]:
+                member.entry.decimation = decimation
+        index += count
+
+
 # ----------------------------------------------------------------------------
 # Frame
 # ----------------------------------------------------------------------------
@@ -322,6 +363,7 @@ def draw_frame(rng, probe, tables, options):
     """Line-table entries of one frame with their kinds."""
     specs = []
     kinds = options["tx_kinds"]
+    wide = options.get("wide_rng")
     target = int(rng.integers(10, 22))
     long_left = options["long_lines"]
     while len(specs) < target:
@@ -340,6 +382,11 @@ def draw_frame(rng, probe, tables, options):
                 first.length = int(rng.integers(16, 200))
                 first.depth_step = 0x2000
                 first.beams_minus_one, first.f_number, first.accept_cos = 0, 48, 0
+
+            # Groups of 5 to 15 firings, kept short so the scan stays short
+            elif wide is not None and wide.random() < 0.4:
+                size = int(wide.integers(5, 16))
+                first.length = int(wide.integers(16, 400))
             shared = dict(beams=first.beams_minus_one + 1, decimation=first.decimation,
                           length=first.length)
             weight = max(1, min(255, int(round(128 / size * rng.uniform(0.8, 1.25)))))
@@ -387,13 +434,30 @@ def draw_frame(rng, probe, tables, options):
             entry.comp_members_minus_one, entry.comp_member = size - 1, member
             entry.comp_weight = max(1, 128 // size)
         specs[at:at] = [Spec(entry, "group_storm") for entry in members]
+    if wide is not None:
+        widen_decimation(wide, specs)
     for _ in range(int(rng.integers(0, 3))):
         position = int(rng.integers(1, len(specs)))
         if specs[position].kind in ("beam", "tap"):
             entry, fault = config_fault(rng, specs[position].entry)
             specs[position] = Spec(entry, specs[position].kind, config_error=True)
+    if wide is not None:
+        for _ in range(int(wide.integers(0, 3))):
+            position = int(wide.integers(1, len(specs)))
+            if specs[position].kind == "beam" and not specs[position].config_error:
+                entry, fault = wide_config_fault(wide, specs[position].entry, options)
+                specs[position] = Spec(entry, "beam", config_error=True)
     for index, spec in enumerate(specs):
         spec.entry.tx_desc = (index * 7 + options["desc_base"]) % 251
+
+    # Entry 0's descriptor recurring later in the frame is a CONFIG token
+    if wide is not None and wide.random() < 0.5:
+        lone = [i for i, s in enumerate(specs[1:bm.LINE_ENTRIES], 1)
+                if s.kind == "beam" and not s.config_error]
+        if lone:
+            position = int(wide.choice(lone))
+            specs[position].entry.tx_desc = specs[0].entry.tx_desc
+            specs[position].config_error = True
     return specs[:bm.LINE_ENTRIES]
 
 
@@ -512,8 +576,9 @@ def predict(block_of, values, flags, triggers, regs, build, gaps, aims=()):
     group = None
     front_low = None
 
-    def close(cause, trigger):
-        out.append(Expected(trigger, 3, cause, members=group["member"] + 1,
+    # A group broken off takes the timestamp and index of its last item
+    def close(cause):
+        out.append(Expected(group["last"], 3, cause, members=group["member"] + 1,
                             index=group["index"], grouped=True))
 
     for number, trig in enumerate(triggers):
@@ -547,17 +612,18 @@ def predict(block_of, values, flags, triggers, regs, build, gaps, aims=()):
                 and entry.length == group["length"] and entry.decimation == group["decimation"]
                 and entry.comp_member == group["member"] + 1)
         if group is not None and not fits:
-            close(bm.DROP_COMPOUND, number)
+            close(bm.DROP_COMPOUND)
             group = None
 
+        # A token on a group place opens a group at any place, like a line
         if cause != bm.DROP_NONE:
-            if member_entry and (group is not None or entry.comp_member == 0):
+            if member_entry:
                 if group is None:
                     group = dict(size=size, length=entry.length, decimation=entry.decimation,
                                  iq=[], weights=[], dropped=False)
-                group.update(member=entry.comp_member, index=index, dropped=True)
+                group.update(member=entry.comp_member, index=index, last=number, dropped=True)
                 if group["member"] == size - 1:
-                    close(bm.DROP_COMPOUND, number)
+                    close(bm.DROP_COMPOUND)
                     group = None
                 continue
             out.append(Expected(number, 3, cause, index=index))
@@ -573,7 +639,7 @@ def predict(block_of, values, flags, triggers, regs, build, gaps, aims=()):
             if group is None:
                 group = dict(size=size, length=entry.length, decimation=entry.decimation,
                              iq=[], weights=[], dropped=entry.comp_member != 0)
-            group.update(member=entry.comp_member, index=index)
+            group.update(member=entry.comp_member, index=index, last=number)
             group["dropped"] |= own != bm.DROP_NONE
             group["iq"].append(result.iq)
             group["weights"].append(entry.comp_weight)
@@ -581,7 +647,7 @@ def predict(block_of, values, flags, triggers, regs, build, gaps, aims=()):
                 continue
             if group["dropped"] or bm.slot_cause(bm.DROP_NONE, 0, entry, lanes, regs.slot_stride,
                                                  True) != bm.DROP_NONE:
-                close(bm.DROP_COMPOUND, number)
+                close(bm.DROP_COMPOUND)
             else:
                 iq, _ = bm.compound(group["iq"], group["weights"])
                 beams = entry.beams_minus_one + 1
@@ -776,6 +842,10 @@ class Phase:
         self.edges = set()
         # Overrun draws take a stream of their own and shift no other draw directly
         self.aim_rng = np.random.default_rng([seed, options.get("phase", 0), 4])
+        # Widened draws take another stream, so older seeds keep their scenes
+        self.wide_rng = np.random.default_rng([seed, options.get("phase", 0), 5]) \
+            if options.get("wide") else None
+        options["wide_rng"] = self.wide_rng
 
     # Registers, tables and frame
     def program(self):
@@ -1012,6 +1082,8 @@ class Phase:
     def draw_gaps(self):
         rng = self.rng
         count = self.options["gaps"]
+        if self.wide_rng is not None:
+            count += int(self.wide_rng.integers(0, 2))
         candidates = []
         for number in range(1, len(self.triggers) - 1):
             trig = self.triggers[number]
@@ -1026,7 +1098,10 @@ class Phase:
         for number in rng.permutation(candidates)[:count]:
             self.gaps.add(int(number))
             sample = self.triggers[number]["sample"] + int(rng.integers(3, 60))
-            self.events.append((sample, "G", [int(rng.integers(1, 6))]))
+            cycles = int(rng.integers(1, 6))
+            if self.wide_rng is not None:
+                cycles = int(self.wide_rng.integers(*WIDE_GAP))
+            self.events.append((sample, "G", [cycles]))
 
     # APB traffic while the scan runs
     def traffic(self, swaps):
@@ -1289,14 +1364,18 @@ class Phase:
             for kind, trigger, burst, resp in axi.get("errors", []):
                 handle.write(f"error {kind} {self.triggers[trigger]['sample'] - base} {burst} "
                              f"{resp}\n")
-        with open(os.path.join(folder, "expect.txt"), "w") as handle:
-            for d in self.expected:
-                handle.write(f"D {d.trigger} {d.state} {bm.CAUSE_CODES[d.cause]} {d.samples} "
-                             f"{d.lanes_per_sample} {d.overrange} {d.members} {d.beams} "
-                             f"{int(d.tap)} {d.index} {int(d.grouped)}\n")
-                for s in range(d.samples):
-                    row = d.lanes[s * d.lanes_per_sample:(s + 1) * d.lanes_per_sample]
-                    handle.write(" ".join(f"{int(v) & 0xFFFFFFFF:08x}" for v in row) + "\n")
+        write_expected(os.path.join(folder, "expect.txt"), self.expected)
+
+
+def write_expected(path, expected):
+    with open(path, "w") as handle:
+        for d in expected:
+            handle.write(f"D {d.trigger} {d.state} {bm.CAUSE_CODES[d.cause]} {d.samples} "
+                         f"{d.lanes_per_sample} {d.overrange} {d.members} {d.beams} "
+                         f"{int(d.tap)} {d.index} {int(d.grouped)}\n")
+            for s in range(d.samples):
+                row = d.lanes[s * d.lanes_per_sample:(s + 1) * d.lanes_per_sample]
+                handle.write(" ".join(f"{int(v) & 0xFFFFFFFF:08x}" for v in row) + "\n")
 
 
 def mbf_slot_bytes(entry):
@@ -1342,7 +1421,7 @@ def generate(seed, out, build=None, frames=2):
                        group_storm=number == 1,
                        foreign=2, early=3, overrange=2, gaps=1, slot_end=bool(rng.random() < 0.3),
                        desc_base=int(rng.integers(0, 251)), overrun=True, edge=number == 1,
-                       phase=number)
+                       phase=number, wide=seed >= WIDE_FROM)
         # The build without options draws only what it can run, so that its
         # CONFIG tokens come from the drawn faults alone
         if not build.has_wave_tx:

@@ -230,6 +230,27 @@ def last_token(scene):
     return shots
 
 
+def place_tokens(scene):
+    """Tokens on a later group place while no group is open.
+
+    Each token opens a group of its own: a SEQUENCE and a CONFIG token on
+    the last place of 2 close it at once, and a SEQUENCE token on place 1 of
+    3 leaves it open until the plain line after it breaks it off.
+    """
+    base = templates(scene)
+    shots = []
+    for size, cause in ((2, "sequence"), (3, "sequence"), (2, "config")):
+        shots.append(Shot(replace(base[0]), 0))
+        token = Shot(member(base[0], size, 1), 0)
+        if cause == "sequence":
+            token.desc = BAD_DESC
+        else:
+            token.entry.valid = False
+        shots.append(token)
+    shots.append(Shot(replace(base[0]), 0))
+    return shots
+
+
 def short_lines(scene, rounds=25):
     base = templates(scene)
     shots = [Shot(replace(base[0], length=length), 0)
@@ -350,9 +371,9 @@ def slot_end(scene, step=0x2400, short=64):
 
 
 PLANS = dict(member_drops=member_drops, busy_group=busy_group, bursts=bursts,
-             delay_steps=delay_steps, last_token=last_token, short_lines=short_lines,
-             interval_scan=interval_scan, tag_storm=tag_storm, cause_order=cause_order,
-             slot_end=slot_end)
+             delay_steps=delay_steps, last_token=last_token, place_tokens=place_tokens,
+             short_lines=short_lines, interval_scan=interval_scan, tag_storm=tag_storm,
+             cause_order=cause_order, slot_end=slot_end)
 
 
 # ----------------------------------------------------------------------------
@@ -415,8 +436,10 @@ def schedule(shots, tables):
         if shot.gap is not None:
             times.append(times[-1] + int(shot.gap))
             continue
-        ptr, _ = bm.delay_engine(previous.entry, tables)
-        clear = int(ptr.max()) + bm.WINDOW_DEPTH + SLACK
+        clear = 0
+        if not bm.aperture_fails(previous.entry):
+            ptr, _ = bm.delay_engine(previous.entry, tables)
+            clear = int(ptr.max()) + bm.WINDOW_DEPTH + SLACK
         times.append(times[-1] + max(clear, bm.min_interval(previous.entry.length))
                      + backlog(shots, shots.index(previous)))
     return times

@@ -2,11 +2,19 @@
 # test_random.py : random scan generator and its expected descriptors
 # ============================================================================
 
+import os
+from dataclasses import replace
+
 import numpy as np
 import pytest
 
 import mbf_bitmodel as bm
+import mbf_gen
 import mbf_random as mr
+import mbf_release as rel
+import mbf_scene
+
+CASES = os.path.join(os.path.dirname(__file__), "..", "tests", "cases", "release")
 
 # ----------------------------------------------------------------------------
 # Helpers
@@ -98,6 +106,40 @@ def test_group_members_share_their_settings():
             assert [m.comp_member for m in members] == list(range(len(members)))
 
 
+@pytest.mark.parametrize("minimal", [False, True])
+def test_widened_draw_reaches_what_the_older_draw_leaves_out(minimal):
+    build = bm.Build(False, False, False) if minimal else bm.Build()
+    changes = dict(tx_kinds=["focused"], taps=False, groups=False, big_group=False) \
+        if minimal else {}
+    decimations, sizes, faults, recurring = set(), set(), set(), 0
+    for seed in range(8):
+        rng = np.random.default_rng(seed)
+        options = dict(OPTIONS, wide=True, **changes)
+        p = mr.Phase(rng, mr.PROBES[seed % 3], options, build, seed)
+        p.program()
+        zero = p.specs[0].entry.tx_desc
+        for index, spec in enumerate(p.specs):
+            entry = spec.entry
+            bm.encode_line_entry(entry)
+            repeat = index > 0 and entry.tx_desc == zero
+            recurring += repeat
+            assert (bm.config_fails(entry, build) or repeat) == spec.config_error
+            if spec.config_error and not repeat:
+                faults.add((entry.comp_members_minus_one > 0, entry.tx_model, entry.tap))
+            elif spec.kind in ("beam", "group"):
+                decimations.add(entry.decimation)
+                assert entry.decimation > 1 or entry.beams_minus_one < 2
+            if spec.kind == "group" and entry.comp_member == 0:
+                sizes.add(entry.comp_members_minus_one + 1)
+    assert decimations - {1, 2, 3, 4, 5, 8, 11, 16}
+    assert recurring > 0
+    if minimal:
+        assert any(compound or model != "focused" or tap for compound, model, tap in faults)
+    else:
+        assert any(compound for compound, _, _ in faults)
+        assert sizes & set(range(5, 16))
+
+
 def test_schedule_keeps_the_interval_rule_except_where_drawn():
     p = phase(5, early=2)
     p.schedule(2, 1000)
@@ -165,8 +207,65 @@ def test_line_that_breaks_a_group_follows_its_compound_drop(small):
     rng, probe, tables = small
     entries = [short_entry(rng, probe, tables, tx_desc=20)] + group(rng, probe, tables, 3, 10)
     out, _ = scan_of(entries, [(0, 20), (400, 10), (800, 11), (1200, 20)], tables)
-    assert [(d.trigger, d.state, d.cause) for d in out] == [
-        (0, 2, bm.DROP_NONE), (3, 3, bm.DROP_COMPOUND), (3, 2, bm.DROP_NONE)]
+    assert [(d.trigger, d.state, d.cause, d.index, d.members) for d in out] == [
+        (0, 2, bm.DROP_NONE, 0, 1), (2, 3, bm.DROP_COMPOUND, 2, 2), (3, 2, bm.DROP_NONE, 0, 1)]
+
+
+def test_group_opened_by_a_config_token_is_dropped_at_the_token(small):
+    rng, probe, tables = small
+    entries = [short_entry(rng, probe, tables, tx_desc=20),
+               short_entry(rng, probe, tables, tx_desc=30, comp_members_minus_one=2,
+                           comp_weight=64, length=4096 * 2 + 1)]
+    assert bm.config_fails(entries[1], bm.Build())
+    out, _ = scan_of(entries, [(0, 20), (400, 30), (800, 20)], tables)
+    assert [(d.trigger, d.state, d.cause, d.index, d.members) for d in out] == [
+        (0, 2, bm.DROP_NONE, 0, 1), (1, 3, bm.DROP_COMPOUND, 1, 1), (2, 2, bm.DROP_NONE, 0, 1)]
+
+
+def timed_run(entries, triggers, tables):
+    """Descriptors of the sequencer's timing model for the same small scan."""
+    writes = bm.table_writes(tables, 1)
+    for index, entry in enumerate(entries):
+        writes += bm.line_writes(entry, 1, index)
+    regs = bm.Registers(frame_length=len(entries), slot_stride=1 << 20, slot_count=8)
+    block = bm.program(bm.register_writes(regs) + writes + [(bm.REG_SWAP, 0xF)])
+    codes = np.zeros((bm.CHANNELS, triggers[-1][0] + 4000), dtype=np.int64)
+    return bm.run(block, codes, np.zeros_like(codes, dtype=bool), triggers)
+
+
+@pytest.mark.parametrize("cause", ["sequence", "config"])
+def test_token_on_a_later_place_with_no_group_open_opens_a_group(small, cause):
+    rng, probe, tables = small
+    lone = short_entry(rng, probe, tables, tx_desc=21, comp_members_minus_one=1, comp_member=1,
+                       comp_weight=64, valid=cause != "config")
+    entries = [short_entry(rng, probe, tables, tx_desc=20), lone]
+    triggers = [(0, 20), (400, 99 if cause == "sequence" else 21), (800, 20)]
+    out, decisions = scan_of(entries, triggers, tables)
+    assert decisions[1]["cause"] == (bm.DROP_SEQUENCE if cause == "sequence" else bm.DROP_CONFIG)
+
+    # Place 1 of 2 closes the group it opens
+    assert [(d.trigger, d.state, d.cause, d.index, d.members, d.grouped) for d in out] == [
+        (0, 2, bm.DROP_NONE, 0, 1, False), (1, 3, bm.DROP_COMPOUND, 1, 2, True),
+        (2, 2, bm.DROP_NONE, 0, 1, False)]
+    timed = timed_run(entries, triggers, tables)
+    assert [(d.index, d.state, d.cause, d.members) for d in timed] == \
+        [(d.index, d.state, d.cause, d.members) for d in out]
+
+
+def test_token_group_opened_at_a_later_place_is_broken_off_by_a_plain_line(small):
+    rng, probe, tables = small
+    lone = short_entry(rng, probe, tables, tx_desc=21, comp_members_minus_one=2, comp_member=1,
+                       comp_weight=64)
+    entries = [short_entry(rng, probe, tables, tx_desc=20), lone]
+    triggers = [(0, 20), (400, 99), (800, 20)]
+    out, _ = scan_of(entries, triggers, tables)
+
+    # Broken off at place 1, so the descriptor holds 2 members
+    assert [(d.trigger, d.state, d.cause, d.index, d.members) for d in out] == [
+        (0, 2, bm.DROP_NONE, 0, 1), (1, 3, bm.DROP_COMPOUND, 1, 2), (2, 2, bm.DROP_NONE, 0, 1)]
+    timed = timed_run(entries, triggers, tables)
+    assert [(d.index, d.state, d.cause, d.members) for d in timed] == \
+        [(d.index, d.state, d.cause, d.members) for d in out]
 
 
 def test_gap_drops_its_line_with_adc(small):
@@ -203,6 +302,68 @@ def test_slot_end_turns_a_long_line_into_overflow(small):
     out, _ = mr.predict(lambda n: block, values, flags, [dict(sample=0, desc=5)],
                         block.registers, bm.Build(), set())
     assert (out[0].state, out[0].cause) == (3, bm.DROP_OVERFLOW)
+
+
+# ----------------------------------------------------------------------------
+# BUSY rejects on group places
+# ----------------------------------------------------------------------------
+
+def through_rejects(out, decisions, rejected, times):
+    """Expected descriptors once the rejected triggers are known.
+
+    The scan model decides every trigger as a line or token. A rejected
+    trigger gives no descriptor of its own, and a group whose last places
+    were rejected is written on its last item that was not, with that
+    item's index and timestamp and the full member count.
+    """
+    seen = []
+    first = 0
+    for d in out:
+        items = range(first, d.trigger + 1) if d.grouped else [d.trigger]
+        first = d.trigger + 1
+        kept = [t for t in items if t not in rejected]
+        if not kept:
+            continue
+        state, cause = d.state, d.cause
+        if d.grouped and len(kept) < len(items):
+            state, cause = 3, bm.DROP_COMPOUND
+        seen.append((decisions[kept[-1]]["index"], times[kept[-1]], state, cause, d.members))
+    return seen
+
+
+def test_group_closed_by_busy_rejects_stands_on_its_last_item():
+    scene = rel.load_case(os.path.join(CASES, "last_token.json"))[0]
+    tables = mbf_scene.bit_tables(scene)
+    shots = rel.busy_group(scene, size=4, storm=2)
+    timed, times = rel.zero_run(scene, shots)
+    rejected = {t for d in timed if d.cause == bm.DROP_BUSY for t in d.triggers}
+
+    # L0 L1 B B X: the group's descriptor is L1's, then the run of 2, then X
+    closing = [n for n, d in enumerate(timed) if d.members == 4 and len(d.triggers) == 2
+               and timed[n + 1].triggers == [d.triggers[-1] + 1, d.triggers[-1] + 2]]
+    assert len(closing) == 1
+    group, run = timed[closing[0]], timed[closing[0] + 1]
+    last = group.triggers[-1]
+    assert (group.index, group.timestamp, group.state, group.cause, group.members) == \
+        (last, times[last], 3, bm.DROP_COMPOUND, 4)
+    assert (run.cause, run.rejects, run.index) == (bm.DROP_BUSY, 2, last + 1)
+    assert timed[closing[0] + 2].triggers == [last + 3]
+
+    # The scan model puts that group on the second reject, so it must be
+    # moved back to L1 once the rejects are known
+    entries = [replace(shot.entry, tx_desc=index) for index, shot in enumerate(shots)]
+    block = bm.program(mbf_gen.writes_for(entries, tables))
+    regs = block.registers
+    codes = np.zeros((bm.CHANNELS, times[-1] + 4096), dtype=np.int64)
+    values, flags, _ = bm.condition(codes, codes.astype(bool), regs.hp_shift, regs.hp_bypass,
+                                    regs.dead_channels, regs.lane_map)
+    triggers = [dict(sample=t, desc=index if shot.desc is None else shot.desc)
+                for index, (t, shot) in enumerate(zip(times, shots))]
+    out, decisions = mr.predict(lambda n: block, values, flags, triggers, regs, bm.Build(), set())
+    assert [d.trigger for d in out if d.grouped and d.members == 4][2] == last + 2
+    assert through_rejects(out, decisions, rejected, times) == [
+        (d.index, d.timestamp, d.state, d.cause, d.members) for d in timed
+        if d.cause != bm.DROP_BUSY]
 
 
 # ----------------------------------------------------------------------------

@@ -64,6 +64,13 @@ def test_token_in_last_place_is_compound(scene):
         assert descriptors[1].cause == COMPOUND and descriptors[1].members == 2
 
 
+def test_token_on_a_later_place_opens_its_own_group(scene):
+    descriptors, _ = rel.zero_run(scene, rel.place_tokens(scene))
+    assert outcomes(descriptors) == [
+        (0, 2, "none", 1), (1, 3, COMPOUND, 2), (2, 2, "none", 1), (3, 3, COMPOUND, 2),
+        (4, 2, "none", 1), (5, 3, COMPOUND, 2), (6, 2, "none", 1)]
+
+
 # ----------------------------------------------------------------------------
 # BUSY runs and bursts
 # ----------------------------------------------------------------------------
@@ -239,7 +246,7 @@ def test_short_line_within_144_cycles_is_early(scene):
 
 
 def test_first_beat_may_follow_setup_and_switch(scene):
-    # Setup done SETUP_MAX cycles after leaving the queue, then a full switch
+    # Setup done SETUP_TIME cycles after leaving the queue, then a full switch
     short = replace(rel.templates(scene)[0], length=16)
     shots = [rel.Shot(replace(short), 0), rel.Shot(replace(short), 0, gap=2)]
     tables = mbf_scene.bit_tables(scene)
@@ -252,9 +259,38 @@ def test_first_beat_may_follow_setup_and_switch(scene):
 
     firings, _ = bm.timing([(0, 0), (2, 1)], bm.Walker(block, bm.Build()), prepare)
     first, second = firings
-    assert first.start[1] >= first.leave[1] + bm.SETUP_MAX + bm.SWITCH_MAX + 1
+    assert first.start[1] >= first.leave[1] + bm.SETUP_TIME + bm.SWITCH_MAX + 1
     assert second.leave[0] == first.start[0] + 1
     assert second.start[1] >= first.end[1] + bm.SWITCH_MAX + 1
+
+    # A queued line's first beat is at most 1 + 126 + 17 cycles behind the
+    # first beat of the line ahead, the shortest firing interval.
+    assert second.leave[1] == first.start[1] + 1
+    assert second.start[1] - first.start[1] == 1 + bm.SETUP_TIME + bm.SWITCH_MAX + 1
+    assert second.start[1] - first.start[1] == bm.min_interval(short.length)
+
+
+def ring_firing(lag):
+    """A two-sample line whose one needed pair is taken at a given lag."""
+    ptr = (100 + np.arange(2)).reshape(2, 1, 1)
+    firing = bm.Firing(0, 0, None, bm.DROP_NONE)
+    firing.pairs = (ptr, None, None, np.ones(ptr.shape, dtype=bool))
+    time = 100 + lag + np.arange(2)
+    return firing, time
+
+
+@pytest.mark.parametrize("lag,late", [(2093, True), (2500, True), (2040, False), (0, False)])
+def test_ring_bounds_at_the_pins(lag, late):
+    # Lost above 2,088 + 4 at the pins, kept up to 2,040 at any ADC pattern
+    firing, time = ring_firing(lag)
+    assert bool(bm._late_pairs(firing, time, time)[0].any()) == late
+
+
+@pytest.mark.parametrize("lag", [2041, 2044, 2092])
+def test_ring_bounds_leave_the_edge_open(lag):
+    firing, time = ring_firing(lag)
+    with pytest.raises(bm.Undecided, match="ring overrun"):
+        bm._late_pairs(firing, time, time)
 
 
 def test_backlog_beyond_ring_is_overrun(scene):
@@ -291,3 +327,93 @@ def test_cause_templates_raise_their_cause(scene):
              rel.Shot(replace(base[0]), 0)]
     descriptors, _ = rel.zero_run(scene, shots)
     assert [d.cause for d in descriptors] == ["none", bm.DROP_WINDOW, bm.DROP_DELAY, "none"]
+
+
+# ----------------------------------------------------------------------------
+# Aperture past the last element
+# ----------------------------------------------------------------------------
+
+def aperture_shots(scene, starts):
+    base = rel.templates(scene)[0]
+    return [rel.Shot(replace(base, aperture_start=start), 0) for start in starts]
+
+
+def test_aperture_past_the_last_element_is_a_config_drop(scene):
+    # 128 is the last start whose aperture fits 192 elements. A later start
+    # is decided as a line and dropped at setup with the fields of a token.
+    descriptors, _ = rel.zero_run(scene, aperture_shots(scene, [128, 129, 200, 255, 0]))
+    assert [(d.index, d.state, d.cause) for d in descriptors] == [
+        (0, 2, "none"), (1, 3, bm.DROP_CONFIG), (2, 3, bm.DROP_CONFIG), (3, 3, bm.DROP_CONFIG),
+        (4, 2, "none")]
+    for d in descriptors[1:4]:
+        assert (d.samples, d.overrange, d.beams, d.tap, d.members) == (0, 0, 1, False, 1)
+    assert [d.triggers for d in descriptors] == [[0], [1], [2], [3], [4]]
+
+
+def test_aperture_drop_keeps_the_early_check_of_a_line(scene):
+    # The dropped line is a line for the early-trigger rule, so it carries the
+    # early flag and moves the reference of the next trigger.
+    shots = aperture_shots(scene, [0, 129, 0])
+    interval = bm.min_interval(shots[0].entry.length)
+    shots[1].gap = 2
+    shots[2].gap = interval - 1
+    tables = mbf_scene.bit_tables(scene)
+    entries = [replace(shot.entry, tx_desc=n) for n, shot in enumerate(shots)]
+    block = bm.program(mbf_gen.writes_for(entries, tables))
+    times = rel.schedule(shots, tables)
+    codes = np.zeros((bm.CHANNELS, times[-1] + 4096), dtype=np.int64)
+    descriptors = bm.run(block, codes, np.zeros_like(codes, dtype=bool),
+                         [(t, e.tx_desc) for t, e in zip(times, entries)])
+    assert [d.cause for d in descriptors] == ["none", bm.DROP_CONFIG, "none"]
+    assert times[2] - times[0] >= interval
+    assert descriptors[1].flags == bm.FLAG_EARLY
+    assert descriptors[2].flags & bm.FLAG_EARLY
+
+
+def test_aperture_drop_in_a_group_is_compound(scene):
+    base = rel.templates(scene)[0]
+    shots = [rel.Shot(rel.member(base, 3, m), 0) for m in range(3)]
+    shots[1].entry.aperture_start = 150
+    descriptors, _ = rel.zero_run(scene, shots)
+    assert [(d.index, d.state, d.cause, d.members) for d in descriptors] == [
+        (2, 3, COMPOUND, 3)]
+
+
+# ----------------------------------------------------------------------------
+# Triggers inside ADC valid gaps
+# ----------------------------------------------------------------------------
+
+def test_trigger_inside_a_gap_is_an_adc_drop(scene):
+    # Triggers 1 and 3 arrive inside gaps and trigger 4 in the same gap as 3.
+    # Each is stamped with the first sample after its gap and dropped with ADC.
+    base = rel.templates(scene)[0]
+    shots = [rel.Shot(replace(base), 0) for _ in range(6)]
+    tables = mbf_scene.bit_tables(scene)
+    entries = [replace(shot.entry, tx_desc=0) for shot in shots]
+    block = bm.program(mbf_gen.writes_for(entries[:1], tables))
+    times = rel.schedule(shots, tables)
+    times[4] = times[3]
+    inside = {1, 3, 4}
+    triggers = [(t, 0, n in inside) for n, t in enumerate(times)]
+    gaps = [(times[n], 5) for n in sorted(inside) if n != 4]
+    codes = np.zeros((bm.CHANNELS, times[-1] + 4096), dtype=np.int64)
+    info = {}
+    descriptors = bm.run(block, codes, np.zeros_like(codes, dtype=bool), triggers, gaps=gaps,
+                         info=info)
+    assert [(d.timestamp, d.cause) for d in descriptors] == [
+        (times[0], "none"), (times[1], bm.DROP_ADC), (times[2], "none"), (times[3], bm.DROP_ADC),
+        (times[3], bm.DROP_ADC), (times[5], "none")]
+    assert info["early"]
+
+
+def test_gap_before_a_trigger_on_its_sample_leaves_the_line(scene):
+    # The same gap with the trigger on the first sample after it
+    base = rel.templates(scene)[0]
+    shots = [rel.Shot(replace(base), 0) for _ in range(2)]
+    tables = mbf_scene.bit_tables(scene)
+    block = bm.program(mbf_gen.writes_for([replace(base, tx_desc=0)], tables))
+    times = rel.schedule(shots, tables)
+    codes = np.zeros((bm.CHANNELS, times[-1] + 4096), dtype=np.int64)
+    descriptors = bm.run(block, codes, np.zeros_like(codes, dtype=bool),
+                         [(t, 0) for t in times], gaps=[(times[1], 5)])
+    assert [d.cause for d in descriptors] == ["none", "none"]
