@@ -68,18 +68,23 @@ SCENES = linear_7m5_points convex_2m5_c1400_45deg phased_2m5_45deg_near \
          release_drops_config release_drops_sequence release_drops_busy release_drops_adc \
          release_drops_overrun release_drops_window release_drops_delay release_busy_group \
          release_bursts_mid_1 release_bursts_mid_2 release_bursts_full_1 release_bursts_full_2 \
-         release_delay_steps release_last_token release_interval_scan \
+         release_delay_steps release_last_token release_place_tokens release_interval_scan \
          release_short_lines release_storm_tags release_storm_tags_token release_cause_order \
-         release_slot_end linear_7m5_near_multiline
+         release_slot_end linear_7m5_near_multiline phased_2m5_45deg_wide
 SCENE_DIR = build/scenes
 
-RANDOM_SEEDS     = 1 2 3 4 5 6 7 8 12
-RANDOM_MIN_SEEDS = 5 6 7 8 12
+ACCURACY_CASE    = $(SCENE_DIR)/accuracy_front/front.txt
+
+RANDOM_SEEDS     = 1 2 3 4 5 6 7 8 12 43 161
+RANDOM_MIN_SEEDS = 5 6 7 8 12 86 161
+RANDOM_PLANS     = busy_group place_tokens
 
 scenes: $(SCENES:%=$(SCENE_DIR)/%/expect.txt) $(SCENE_DIR)/min_linear_7m5_points/expect.txt \
-        $(SCENE_DIR)/min_linear_7m5_near_multiline/expect.txt \
+        $(SCENE_DIR)/min_linear_7m5_near_multiline/expect.txt $(ACCURACY_CASE) \
+        $(SCENE_DIR)/min_phased_2m5_45deg_wide/expect.txt \
         $(RANDOM_SEEDS:%=$(SCENE_DIR)/random_%/summary.json) \
-        $(RANDOM_MIN_SEEDS:%=$(SCENE_DIR)/min_random_%/summary.json)
+        $(RANDOM_MIN_SEEDS:%=$(SCENE_DIR)/min_random_%/summary.json) \
+        $(RANDOM_PLANS:%=$(SCENE_DIR)/random_plan_%/phase1/expect.txt)
 
 $(SCENE_DIR)/%/expect.txt: dv/tests/cases/%.json $(wildcard dv/model/*.py)
 	$(PYTHON) dv/model/mbf_gen.py $< --out $(@D)
@@ -93,11 +98,20 @@ $(SCENE_DIR)/min_linear_7m5_points/expect.txt: dv/tests/cases/linear_7m5_points.
 $(SCENE_DIR)/min_linear_7m5_near_multiline/expect.txt: dv/tests/cases/linear_7m5_near_multiline.json $(wildcard dv/model/*.py)
 	$(PYTHON) dv/model/mbf_gen.py $< --minimal --out $(@D)
 
+$(ACCURACY_CASE): dv/tests/cases/accuracy/front.json $(wildcard dv/model/*.py)
+	$(PYTHON) dv/model/mbf_accuracy.py $< --out $(@D)
+
+$(SCENE_DIR)/min_phased_2m5_45deg_wide/expect.txt: dv/tests/cases/phased_2m5_45deg_wide.json $(wildcard dv/model/*.py)
+	$(PYTHON) dv/model/mbf_gen.py $< --minimal --out $(@D)
+
 $(SCENE_DIR)/random_%/summary.json: $(wildcard dv/model/*.py)
 	$(PYTHON) dv/model/mbf_random.py --seed $* --out $(@D)
 
 $(SCENE_DIR)/min_random_%/summary.json: $(wildcard dv/model/*.py)
 	$(PYTHON) dv/model/mbf_random.py --seed $* --minimal --out $(@D)
+
+$(SCENE_DIR)/random_plan_%/phase1/expect.txt: dv/tests/cases/release/%.json dv/tests/cases/release/base.json $(wildcard dv/model/*.py)
+	$(PYTHON) dv/model/mbf_random_plan.py $< --out $(SCENE_DIR)/random_plan_$*
 
 # ----------------------------------------------------------------------------
 # Elaboration by the synthesis tool's design rules
@@ -110,7 +124,7 @@ elab-%:
 # ----------------------------------------------------------------------------
 # Measurements
 # ----------------------------------------------------------------------------
-accuracy:
+accuracy: $(ACCURACY_CASE)
 	$(RUN_TESTS) --build $(BUILD)/accuracy \
 	  --seed $(SEED) --only '^delay_accuracy' --jobs $(JOBS)
 	@grep -h '^WORST' $(BUILD)/accuracy/*.log | sort -u
@@ -203,7 +217,7 @@ synth-unit:
 CROSSINGS_NETLIST ?= $(SYNTH_DIR)/$(TOP)/$(TOP).v
 CROSSINGS_DIR      = $(SYNTH_DIR)/crossings
 CROSSINGS          = word   u_regs.u_ram.o_seq_lt_rdata*                   u_seq.*                 \
-                     alloc  {u_regs.u_ram.o_seq_lt_rdata* u_seq.*}         u_lctx.ctx_r*           \
+                     alloc  {u_regs.u_ram.o_seq_lt_rdata* u_seq.*}         u_lctx.*                 \
                      swap   {u_regs.u_ram.o_seq_lt_rdata* u_seq.*}         {u_regs.active_r* u_regs.pending_r* u_regs.events_r*} \
                      sample u_dbuf.out_sample_r*                           u_rot.*
 

@@ -51,6 +51,11 @@ module mbf_adc_model
   int     gap_cycles = 0;
   longint gap_queue_index[$];
   int     gap_queue_cycles[$];
+
+  // Overrange flag bursts, laid over the echoes without changing a sample
+  longint                  burst_start [$];
+  int                      burst_length[$];
+  logic [NUM_CHANNELS-1:0] burst_lanes [$];
   bit     running = 1'b1;
 
   // --------------------------------------------------------------------------
@@ -95,6 +100,24 @@ module mbf_adc_model
       $fclose(file_handle);
       file_handle = 0;
     end
+  endfunction
+
+  // Flags the lanes of a mask for length samples from index on
+  function automatic void add_overrange_burst(longint index, int length,
+                                              logic [NUM_CHANNELS-1:0] lanes);
+    burst_start.push_back(index);
+    burst_length.push_back(length);
+    burst_lanes.push_back(lanes);
+  endfunction
+
+  function automatic logic [NUM_CHANNELS-1:0] burst_flags(longint index);
+    logic [NUM_CHANNELS-1:0] flags = '0;
+    foreach (burst_start[n]) begin
+      if (index >= burst_start[n] && index < burst_start[n] + burst_length[n]) begin
+        flags |= burst_lanes[n];
+      end
+    end
+    return flags;
   endfunction
 
   // Valid gaps in index order, each before the sample it names
@@ -257,7 +280,7 @@ module mbf_adc_model
       next_sample(next_index, data, overrange);
       o_valid        <= 1'b1;
       o_data         <= data;
-      o_overrange    <= overrange;
+      o_overrange    <= overrange | burst_flags(next_index);
       o_sample_index <= next_index;
       next_index++;
       samples_played++;

@@ -227,7 +227,6 @@ module mbf_scoreboard
 
   function automatic expected_line_t blank_line();
     expected_line_t want;
-    want.check_outcome = 1'b1;
     want.complete = 1'b0;
     want.cause = DROP_NONE;
     want.check_index = 1'b1;
@@ -238,13 +237,13 @@ module mbf_scoreboard
     want.members = 1;
     want.rejects = 0;
     want.trigger_sample = 0;
+    want.token_fields = 1'b0;
     return want;
   endfunction
 
   function automatic expected_line_t make_line(trigger_record_t record, bit complete,
                                                drop_cause_e cause, int members = 1);
     expected_line_t want;
-    want.check_outcome = 1'b1;
     want.complete = complete;
     want.cause = complete ? DROP_NONE : cause;
     want.check_index = 1'b1;
@@ -256,6 +255,7 @@ module mbf_scoreboard
     want.members = members;
     want.rejects = 0;
     want.trigger_sample = record.sample;
+    want.token_fields = record.token_fields;
     return want;
   endfunction
 
@@ -448,21 +448,28 @@ module mbf_scoreboard
 
       if (n - first_line < expected.size()) begin
         expected_line_t want = expected[n-first_line];
-        if (want.check_outcome) begin
-          if (want.complete && record.desc.state != DESC_COMPLETE) begin
-            fail($sformatf("line %0d: expected complete, got %s", n, descriptor_text(record.desc)));
-          end
-          if (!want.complete && (record.desc.state != DESC_DROPPED ||
-                                 record.desc.cause != want.cause)) begin
-            fail($sformatf(
-                 "line %0d: expected drop %s, got %s",
-                 n,
-                 want.cause.name(),
-                 descriptor_text(
-                     record.desc
-                 )
-                 ));
-          end
+        if (want.complete && record.desc.state != DESC_COMPLETE) begin
+          fail($sformatf("line %0d: expected complete, got %s", n, descriptor_text(record.desc)));
+        end
+        if (!want.complete && (record.desc.state != DESC_DROPPED ||
+                               record.desc.cause != want.cause)) begin
+          fail($sformatf(
+               "line %0d: expected drop %s, got %s",
+               n,
+               want.cause.name(),
+               descriptor_text(
+                   record.desc
+               )
+               ));
+        end
+        // A line dropped at setup has the descriptor of a drop token
+        if (want.token_fields && (record.had_in_progress || record.beats != 0 ||
+                                  record.desc.sample_count != 0 ||
+                                  record.desc.overrange_count != 0 || record.desc.beams != 1 ||
+                                  record.desc.members != 1 || record.desc.out_mode != OUT_BEAM))
+        begin
+          fail($sformatf("line %0d: dropped at setup, but %s with %0d data beats", n,
+                         descriptor_text(record.desc), record.beats));
         end
         if (want.check_index && record.desc.index != want.index) begin
           fail($sformatf("line %0d: table index %0d, expected %0d", n, record.desc.index, want.index
@@ -720,6 +727,20 @@ module mbf_scoreboard
     end
   endfunction
 
+  // Trigger whose timestamp and index a model line's descriptor carries. The
+  // model decides no trigger as BUSY, so a group whose last places were
+  // rejected is written on its last item that was not, and a line or token
+  // that was rejected has none.
+  function automatic int descriptor_trigger(int m);
+    int first = (m > 0) ? model_lines[m-1].trigger + 1 : 0;
+    if (!scan_triggers[model_lines[m].trigger].rejected) return model_lines[m].trigger;
+    if (!model_lines[m].grouped) return -1;
+    for (int t = model_lines[m].trigger - 1; t >= first; t--) begin
+      if (!scan_triggers[t].rejected) return t;
+    end
+    return -1;
+  endfunction
+
   function automatic void check_scan(bit truncated, longint offset_guess, int first_line = 0);
     int     next = 0;
     int     last_trigger = -1;
@@ -849,10 +870,13 @@ module mbf_scoreboard
       // or extra descriptor does not shift the rest
       begin
         int found = -1;
+        int carrier = -1;
         for (int m = next; m < model_lines.size() && found < 0; m++) begin
-          longint step = longint'(record.desc.timestamp) -
-              (scan_triggers[model_lines[m].trigger].sample + offset);
-          if (step == 0 && !scan_triggers[model_lines[m].trigger].rejected) found = m;
+          int t = descriptor_trigger(m);
+          if (t >= 0 && longint'(record.desc.timestamp) == scan_triggers[t].sample + offset) begin
+            found   = m;
+            carrier = t;
+          end
         end
         if (found < 0) begin
           fail($sformatf(
@@ -860,7 +884,7 @@ module mbf_scoreboard
           continue;
         end
         for (int m = next; m < found; m++) begin
-          if (scan_triggers[model_lines[m].trigger].rejected) continue;
+          if (descriptor_trigger(m) < 0) continue;
           fail($sformatf(
                "line %0d: expected descriptor of trigger %0d (cause %s) is missing",
                n,
@@ -874,6 +898,11 @@ module mbf_scoreboard
         if (want.trigger > last_trigger) last_trigger = want.trigger;
 
         // A group that lost a member to a BUSY run is a COMPOUND drop
+        if (carrier != want.trigger) begin
+          want.index = scan_triggers[carrier].index;
+          want.state = DESC_DROPPED;
+          want.cause = DROP_COMPOUND;
+        end
         if (want.grouped) begin
           for (int t = want.trigger - want.members + 1; t < want.trigger; t++) begin
             if (t >= 0 && scan_triggers[t].rejected) begin

@@ -76,6 +76,7 @@ package mbf_tb_pkg;
   localparam logic [63:0] DEAD_MASK_WRITABLE = {64{1'b1}} >> (64 - NUM_CHANNELS);
   localparam logic [31:0] LANE_MAP_WRITABLE = {LANE_MAP_PER_WORD{8'((1 << CHANNEL_W) - 1)}};
   localparam int APERTURE_START = (NUM_ELEMENTS - NUM_CHANNELS) / 2;
+  localparam int APERTURE_LAST = NUM_ELEMENTS - NUM_CHANNELS;
   localparam int EVENT_LINE_DONE = 0;
   localparam int EVENT_DESC_ERROR = 11;
   localparam int EVENT_EARLY_TRIGGER = 12;
@@ -498,7 +499,6 @@ package mbf_tb_pkg;
   // Expected line record for the scoreboard
   // --------------------------------------------------------------------------
   typedef struct {
-    bit          check_outcome;
     bit          complete;
     drop_cause_e cause;
     bit          check_index;
@@ -509,16 +509,21 @@ package mbf_tb_pkg;
     int          members;
     int          rejects;
     longint      trigger_sample;
+    bit          token_fields;
   } expected_line_t;
 
   // One trigger sent while enabled, with the walk's decision and the entry
-  // it was decided on. A test sets force_cause for a drop that the design
-  // reports further down, such as an ADC gap or an AXI error.
+  // it was decided on. force_cause is a drop that the design reports further
+  // down, such as an ADC gap or an AXI error. A trigger in a valid gap is
+  // stamped with the first sample after the gap, which is its sample here.
+  // token_fields marks a line dropped at setup, whose descriptor has the
+  // fields of a drop token.
   typedef struct {
     longint sample;
     walk_result_t   result;
     line_entry_t    entry;
     drop_cause_e    force_cause;
+    bit             token_fields;
   } trigger_record_t;
 
   function automatic bit is_busy(descriptor_t desc);

@@ -207,6 +207,7 @@ module mbf_tb_top
   real                          sound_speed = 1540.0;
   real                          frequency = 7.5e6;
   real                          pitch = 0.3e-3;
+  real                          probe_radius = 0.0;
   int                           aperture_start = APERTURE_START;
   logic        [AXI_ADDR_W-1:0] ring_base = 32'h1000_0000;
   int unsigned                  slot_stride = 32'h8000;
@@ -221,9 +222,21 @@ module mbf_tb_top
   int                           finals_seen = 0;
   logic        [          31:0] events_ignored = '0;
 
-  // Element position of a probe element, centred linear array
+  // Element position and normal, centred linear array, or a convex arc when
+  // probe_radius is set
+  function automatic real element_angle(int element);
+    if (probe_radius <= 0.0) return 0.0;
+    return (real'(element) - real'(NUM_ELEMENTS - 1) / 2.0) * pitch / probe_radius;
+  endfunction
+
   function automatic real element_x(int element);
+    if (probe_radius > 0.0) return probe_radius * $sin(element_angle(element));
     return (real'(element) - real'(NUM_ELEMENTS - 1) / 2.0) * pitch;
+  endfunction
+
+  function automatic real element_z(int element);
+    if (probe_radius > 0.0) return probe_radius * ($cos(element_angle(element)) - 1.0);
+    return 0.0;
   endfunction
 
   // Element on each lane, with the identity lane map
@@ -247,8 +260,12 @@ module mbf_tb_top
   // --------------------------------------------------------------------------
   // Register and table programming
   // --------------------------------------------------------------------------
+  // Every table word written, for read-back after a reset
+  logic [31:0] table_written[logic [APB_ADDR_W-1:0]];
+
   task automatic write_reg(logic [APB_ADDR_W-1:0] addr, logic [31:0] data);
     u_apb.apb_write(addr, data, 1'b0);
+    if (addr >= LINE_TABLE_BASE) table_written[addr] = data;
   endtask
 
   task automatic read_reg(logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
@@ -283,8 +300,9 @@ module mbf_tb_top
     for (int element = 0; element < NUM_ELEMENTS; element++) begin
       logic [APB_ADDR_W-1:0] addr = geom_element_addr(bank, element);
       write_reg(addr, 32'(signed'(metres_to_coord(element_x(element)))));
-      write_reg(addr + 4, 32'(signed'(metres_to_coord(0.0))));
-      write_reg(addr + 8, {real_to_normal(1.0), real_to_normal(0.0)});
+      write_reg(addr + 4, 32'(signed'(metres_to_coord(element_z(element)))));
+      write_reg(addr + 8, {real_to_normal($cos(element_angle(element))),
+                           real_to_normal($sin(element_angle(element)))});
       write_reg(addr + 12, 32'h0);
     end
   endtask
@@ -404,16 +422,37 @@ module mbf_tb_top
   // --------------------------------------------------------------------------
   // Firings
   // --------------------------------------------------------------------------
-  // Schedules a trigger and records the decision of the walk model
-  task automatic fire(longint sample, tx_desc_t desc);
+  // Decision of the walk model for a trigger. A line whose aperture passes
+  // the last element is dropped with CONFIG at its setup, and a line from a
+  // trigger inside a valid gap is an ADC drop.
+  function automatic trigger_record_t decide_trigger(longint sample, tx_desc_t desc, bit in_gap);
     trigger_record_t record;
     record.sample = sample;
     record.result = walk.trigger(desc);
     record.entry = entries[record.result.index];
     record.force_cause = DROP_NONE;
-    u_scoreboard.triggers.push_back(record);
+    record.token_fields = 1'b0;
+    if (record.result.accepted && int'(record.entry.aperture_start) > APERTURE_LAST) begin
+      record.force_cause = DROP_CONFIG;
+      record.token_fields = 1'b1;
+    end else if (record.result.accepted && in_gap) begin
+      record.force_cause = DROP_ADC;
+    end
+    return record;
+  endfunction
+
+  // Schedules a trigger and records the decision of the walk model
+  task automatic fire(longint sample, tx_desc_t desc);
+    u_scoreboard.triggers.push_back(decide_trigger(sample, desc, 1'b0));
     u_scoreboard.trigger_samples.push_back(sample);
     u_tx.fire_at(sample, desc);
+  endtask
+
+  // Trigger in cycle offset of the valid gap that ends before sample
+  task automatic fire_in_gap(longint sample, int offset, tx_desc_t desc);
+    u_scoreboard.triggers.push_back(decide_trigger(sample, desc, 1'b1));
+    u_scoreboard.trigger_samples.push_back(sample);
+    u_tx.fire_in_gap(sample, offset, desc);
   endtask
 
   // Drop that the design reports below the sequencer for trigger n
@@ -427,7 +466,7 @@ module mbf_tb_top
     real lane_z[NUM_CHANNELS];
     for (int lane = 0; lane < NUM_CHANNELS; lane++) begin
       lane_x[lane] = element_x(lane_element(lane));
-      lane_z[lane] = 0.0;
+      lane_z[lane] = element_z(lane_element(lane));
     end
     u_adc.play_point(sample, lane_x, lane_z, target_x, depth, 0.0, 0.0, sound_speed, frequency,
                      amplitude);
@@ -490,12 +529,15 @@ module mbf_tb_top
     int          complete = 0;
     int          dropped = 0;
     foreach (u_scoreboard.expected[n]) begin
-      if (u_scoreboard.expected[n].complete) begin
+      bit          line_complete = u_scoreboard.expected[n].complete;
+      drop_cause_e cause = u_scoreboard.expected[n].cause;
+
+      if (line_complete) begin
         complete++;
         want_events[EVENT_LINE_DONE] = 1'b1;
       end else begin
         dropped++;
-        want_events[event_bit(u_scoreboard.expected[n].cause)] = 1'b1;
+        want_events[event_bit(cause)] = 1'b1;
       end
     end
     want_events[EVENT_EARLY_TRIGGER] = u_scoreboard.expect_early();
@@ -611,6 +653,10 @@ module mbf_tb_top
   `include "mbf_test_random.svh"
   `include "mbf_test_storm.svh"
   `include "mbf_test_corners.svh"
+  `include "mbf_test_tables.svh"
+  `include "mbf_test_drain.svh"
+  `include "mbf_test_overrange.svh"
+  `include "mbf_test_rules.svh"
 
   initial begin
     longint unsigned limit;
@@ -635,6 +681,7 @@ module mbf_tb_top
       "tap_after_beam":    test_tap_after_beam();
       "full_rate":         test_full_rate();
       "adc_gap":           test_adc_gap();
+      "adc_gap_trigger":   test_adc_gap_trigger();
       "scene":             test_scene();
       "swap_queued":       test_swap_queued();
       "swap_in_group":     test_swap_in_group();
@@ -657,11 +704,17 @@ module mbf_tb_top
       "trig_walk_pos":     test_trig_walk_pos();
       "trig_table_reads":  test_trig_table_reads();
       "trig_word0_swap":   test_trig_word0_swap();
+      "trig_walk_drain":   test_trig_walk_drain();
+      "aperture_edge":     test_aperture_edge();
       default: begin
         bit found;
         run_perf_test(test_name, found);
         if (!found) run_interval_test(test_name, found);
         if (!found) run_corner_test(test_name, found);
+        if (!found) run_table_test(test_name, found);
+        if (!found) run_drain_test(test_name, found);
+        if (!found) run_overrange_test(test_name, found);
+        if (!found) run_rules_test(test_name, found);
         if (!found) test_fail("unknown test");
       end
     endcase

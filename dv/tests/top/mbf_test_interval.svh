@@ -2,7 +2,8 @@
 // mbf_test_interval.svh : back-to-back lines at the shortest firing interval
 // ============================================================================
 
-localparam int INTERVAL_SETUP_CYCLES = 128;
+localparam int INTERVAL_LEAVE_CYCLES = 1;
+localparam int INTERVAL_SETUP_CYCLES = 126;
 localparam int INTERVAL_SWITCH_CYCLES = 16;
 localparam int INTERVAL_LINES = 16;
 localparam int INTERVAL_DEEP_START = 160;
@@ -25,10 +26,41 @@ always @(posedge clk) begin
   end
 end
 
+// A queued line leaves one cycle after the first beat of the line ahead, is
+// set up 126 cycles later and may lose 16 cycles more, so first beats are at
+// most 144 cycles apart while the lines are short.
 function automatic int shortest_interval(int length);
   int after_line = length + INTERVAL_SWITCH_CYCLES;
-  int after_setup = INTERVAL_SETUP_CYCLES + INTERVAL_SWITCH_CYCLES;
+  int after_setup = INTERVAL_LEAVE_CYCLES + INTERVAL_SETUP_CYCLES + INTERVAL_SWITCH_CYCLES + 1;
   return (after_line > after_setup) ? after_line : after_setup;
+endfunction
+
+// ----------------------------------------------------------------------------
+// Last data beats at the AXI port
+// ----------------------------------------------------------------------------
+// Cycle of the last data beat of every complete line written since write
+// index base, in descriptor order. A dropped line gives cycle 0.
+function automatic void interval_last_beats(int base, output longint unsigned cycles[$]);
+  longint desc_end = longint'(desc_base) + longint'(slot_count) * DESC_BYTES;
+  longint ring_end = longint'(ring_base) + longint'(slot_count) * slot_stride;
+  longint unsigned last_cycle[int unsigned];
+  cycles.delete();
+  for (int i = base; i < u_axi.image.writes.size(); i++) begin
+    axi_write_t write = u_axi.image.writes[i];
+    longint     addr = longint'(write.addr);
+    if (write.error) continue;
+    if (addr >= longint'(ring_base) && addr < ring_end) begin
+      last_cycle[int'((addr-longint'(ring_base))/slot_stride)] = write.cycle;
+    end else if (addr >= longint'(desc_base) && addr < desc_end) begin
+      descriptor_t desc = decode_descriptor(write.data);
+      int unsigned slot = int'((addr - longint'(desc_base)) / DESC_BYTES);
+      if (desc.state == DESC_COMPLETE && last_cycle.exists(slot)) begin
+        cycles.push_back(last_cycle[slot]);
+      end else if (desc.state == DESC_COMPLETE || desc.state == DESC_DROPPED) begin
+        cycles.push_back(0);
+      end
+    end
+  end
 endfunction
 
 // ----------------------------------------------------------------------------
@@ -39,17 +71,26 @@ endfunction
 // that grows by even one cycle a line shows over the run. The delay may vary
 // by 3 cycles, because the ring is written four samples at a time. A deep start makes
 // every line wait for its samples, a near one makes it wait for its setup.
-task automatic interval_run(int length, int start_sample);
-  line_entry_t lines    [$];
-  longint      first;
-  int          interval;
-  longint      delay;
-  longint      low;
-  longint      high;
+// With ports set, the bus takes every beat at once and the last data beat of
+// each line on the AXI port must settle in the same way.
+task automatic interval_run(int length, int start_sample, bit ports = 1'b0);
+  line_entry_t     lines      [$];
+  longint          first;
+  int              interval;
+  longint          delay;
+  longint          low;
+  longint          high;
+  int              write_base;
+  int              ready_low;
+  int              complete;
+  longint unsigned beats      [$];
   interval = shortest_interval(length);
   lines.push_back(focused_entry(8'd6, NUM_BEAMS, length, 2, start_sample, BEAM_SPACING));
   bring_up(lines, 1);
 
+  ready_low = u_axi.ready_low_percent;
+  if (ports) u_axi.ready_low_percent = 0;
+  write_base = u_axi.image.writes.size();
   interval_start.delete();
   interval_monitor = 1'b1;
   first = next_firing_sample();
@@ -85,6 +126,35 @@ task automatic interval_run(int length, int start_sample);
               high
               ));
   end
+  u_axi.ready_low_percent = ready_low;
+  if (!ports) return;
+
+  // Same settling at the AXI port
+  interval_last_beats(write_base, beats);
+  complete = 0;
+  foreach (beats[n]) if (beats[n] != 0) complete++;
+  if (beats.size() != INTERVAL_LINES || complete != INTERVAL_LINES) begin
+    test_fail($sformatf(
+              "length %0d: %0d of %0d lines complete with data", length, complete, INTERVAL_LINES));
+  end
+  low  = longint'(beats[INTERVAL_SETTLE]);
+  high = low;
+  for (int n = INTERVAL_SETTLE; n < INTERVAL_LINES; n++) begin
+    delay = longint'(beats[n]) - longint'(n - INTERVAL_SETTLE) * interval;
+    if (delay < low) low = delay;
+    if (delay > high) high = delay;
+  end
+  $display("MEASURE short_lines_ports length=%0d start=%0d interval=%0d last_beat_spread=%0d",
+           length, start_sample, interval, high - low);
+  if (high - low > INTERVAL_JITTER) begin
+    test_fail($sformatf(
+              "length %0d at interval %0d: last data beat drifts by %0d cycles over %0d lines",
+              length,
+              interval,
+              high - low,
+              INTERVAL_LINES - INTERVAL_SETTLE
+              ));
+  end
 endtask
 
 // ----------------------------------------------------------------------------
@@ -96,6 +166,10 @@ task automatic test_short_lines();
     interval_run(lengths[i], INTERVAL_DEEP_START);
     interval_run(lengths[i], INTERVAL_NEAR_START);
   end
+
+  // First beats 144 cycles apart at the deep start, seen at the AXI port
+  interval_run(16, INTERVAL_DEEP_START, 1'b1);
+  interval_run(200, INTERVAL_DEEP_START, 1'b1);
 endtask
 
 // ----------------------------------------------------------------------------

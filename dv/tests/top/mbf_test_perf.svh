@@ -21,6 +21,19 @@ localparam real PERF_MAX_DEPTH = 300.0e-3;
 localparam real PERF_SOURCE_DEPTH = 10.0e-3;
 localparam real PERF_DIVERGING_SPACING = 0.05e-3;
 
+// Phased and convex probes, after the image scenes at 2.5 MHz
+localparam real PERF_LOW_FREQUENCY = 2.5e6;
+localparam int PERF_NEAR_LENGTH = 256;
+localparam real PERF_FAN_STEP_DEGREES = 0.2;
+localparam real PERF_BEAM_STEP_DEGREES = 0.1;
+localparam int PERF_WIDE_ACCEPT_COS = 2048;
+localparam real PERF_CONVEX_PITCH = 0.5e-3;
+localparam real PERF_CONVEX_RADIUS = 60.0e-3;
+localparam real PERF_CONVEX_START_DEPTH = 5.0e-3;
+localparam int PERF_CONVEX_LENGTH = 6400;
+localparam int PERF_CONVEX_DECIM = 4;
+localparam int PERF_FOCUSED_MEMBERS = 4;
+
 // ----------------------------------------------------------------------------
 // Port monitors
 // ----------------------------------------------------------------------------
@@ -63,22 +76,45 @@ function automatic int perf_element(line_entry_t entry, int channel);
   return first + ((channel - first) % NUM_CHANNELS + NUM_CHANNELS) % NUM_CHANNELS;
 endfunction
 
-// Sample offset after the trigger of the newest sample that a weighted pair
+// Sample offsets after the trigger of the newest sample that a weighted pair
 // reads for the last front sample of a line. The pointer is the floor of the
-// exact delay rounded to 1/32 sample, and a pair is weighted when its lateral
-// distance is inside r / (2F) at the depth of the last zone.
-function automatic longint perf_last_offset(line_entry_t entry);
+// exact delay rounded to 1/32 sample. A pair is weighted when its lateral
+// distance is inside r / (2F) at the depth of the last zone and the focus of
+// that zone lies inside the element's acceptance cone. A tap line reads
+// start_sample + k on its four channels.
+//
+// The block weights a pair near either edge by quantized arithmetic, so a
+// pair inside the quantization band of an edge may go either way. Such pairs
+// are left out of sure and counted in possible, so a latency taken from sure
+// is never shorter than the true one.
+function automatic void perf_newest(line_entry_t entry, output longint sure,
+                                    output longint possible);
   real step = real'(entry.depth_step) / real'(1 << 14);
   int last = int'(entry.length) - 1;
+  int zone = last / PERF_ZONE_SAMPLES;
   real depth = (real'(entry.start_sample) + real'(last)) * step;
-  real    zone_depth = (real'(entry.start_sample) + real'(last / PERF_ZONE_SAMPLES *
-                                                           PERF_ZONE_SAMPLES)) * step;
+  real zone_focus = (real'(entry.start_sample) + real'(zone * PERF_ZONE_SAMPLES)) * step;
+  real zone_depth = (zone_focus < 16.0) ? 16.0 : zone_focus;
+  real previous_depth = (real'(entry.start_sample) + real'((zone - 1) * PERF_ZONE_SAMPLES)) * step;
+  real reciprocal_error = 1.0 / 8192.0;
   real f_number = real'(entry.f_number) / real'(1 << FNUM_FRAC);
+  real cone = $acos(real'(entry.accept_cos) / 4096.0);
   real offset = real'(signed'(entry.tx_offset)) / 256.0;
   real tx_x = perf_dir(entry.tx_direction.sin_v);
   real tx_z = perf_dir(entry.tx_direction.cos_v);
-  longint newest = -1;
-  if (zone_depth < 16.0) zone_depth = 16.0;
+  sure = -1;
+  possible = -1;
+
+  if (entry.out_mode == OUT_TAP) begin
+    sure = longint'(entry.start_sample) + longint'(last);
+    possible = sure;
+    return;
+  end
+
+  if (zone >= 3) begin
+    if (previous_depth < 16.0) previous_depth = 16.0;
+    reciprocal_error += (16.0 * step / previous_depth) ** 2;
+  end
 
   for (int b = 0; b <= int'(entry.beams_minus_one); b++) begin
     real origin_x = perf_coord(entry.beam[b].origin.x);
@@ -97,23 +133,60 @@ function automatic longint perf_last_offset(line_entry_t entry);
         real source_z = perf_coord(entry.tx_source.z);
         transmit = $sqrt((focus_x - source_x) ** 2 + (focus_z - source_z) ** 2);
       end
-      default: $fatal(1, "perf_last_offset: transmit model %s", entry.tx_model.name());
+      default: $fatal(1, "perf_newest: transmit model %s", entry.tx_model.name());
     endcase
 
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       int     element = perf_element(entry, c);
       real    element_x_units = perf_coord(metres_to_coord(element_x(element)));
-      real    lateral = (element_x_units - origin_x) * dir_z + origin_z * dir_x;
+      real    element_z_units = perf_coord(metres_to_coord(element_z(element)));
+      real    normal_x = real'(real_to_normal($sin(element_angle(element)))) /
+          real'(1 << NORMAL_FRAC);
+      real    normal_z = real'(real_to_normal($cos(element_angle(element)))) /
+          real'(1 << NORMAL_FRAC);
+      real    delta_x = element_x_units - origin_x;
+      real    delta_z = element_z_units - origin_z;
+      real    lateral = delta_x * dir_z - delta_z * dir_x;
+      real    to_focus_x = origin_x + zone_focus * dir_x - element_x_units;
+      real    to_focus_z = origin_z + zone_focus * dir_z - element_z_units;
+      real    distance = $sqrt(to_focus_x ** 2 + to_focus_z ** 2);
+      real    position;
+      real    position_band;
+      real    angle;
+      real    angle_band;
       real    receive;
       longint delay32;
       if (lateral < 0.0) lateral = -lateral;
-      if (2.0 * f_number * lateral >= zone_depth) continue;
-      receive = $sqrt((focus_x - element_x_units) ** 2 + focus_z ** 2);
+
+      // Aperture edge at 128 x = 128, and the cone edge at acos(accept_cos)
+      position = 256.0 * f_number * lateral / zone_depth;
+      position_band = 1.0 + 128.0 * reciprocal_error + 256.0 * f_number *
+          (0.05 + (((delta_x < 0.0) ? -delta_x : delta_x) +
+                   ((delta_z < 0.0) ? -delta_z : delta_z)) / 262144.0) / zone_depth;
+      if (distance > 0.0) begin
+        real cosine = (to_focus_x * normal_x + to_focus_z * normal_z) /
+            (distance * $sqrt(normal_x ** 2 + normal_z ** 2));
+        angle = $acos((cosine > 1.0) ? 1.0 : (cosine < -1.0) ? -1.0 : cosine);
+      end else begin
+        angle = 0.0;
+      end
+      angle_band = 1.0 / 1024.0 + (1.0 / 16.0 + real'(zone) / 16384.0) / distance;
+      if (position >= 128.0 + position_band || angle > cone + angle_band) continue;
+
+      receive = $sqrt((focus_x - element_x_units) ** 2 + (focus_z - element_z_units) ** 2);
       delay32 = longint'($floor((transmit + receive + offset) * 32.0 + 0.5));
-      if ((delay32 >>> 5) > newest) newest = delay32 >>> 5;
+      if ((delay32 >>> 5) > possible) possible = delay32 >>> 5;
+      if (position >= 128.0 - position_band || angle > cone - angle_band) continue;
+      if ((delay32 >>> 5) > sure) sure = delay32 >>> 5;
     end
   end
-  return newest;
+endfunction
+
+function automatic longint perf_last_offset(line_entry_t entry);
+  longint sure;
+  longint possible;
+  perf_newest(entry, sure, possible);
+  return sure;
 endfunction
 
 // Physical firing interval: the acquisition time of the line, and never less
@@ -169,6 +242,55 @@ function automatic line_entry_t perf_diverging_entry(tx_desc_t desc, real degree
   entry.tx_source.x = metres_to_coord(0.0);
   entry.tx_source.z = metres_to_coord(-PERF_SOURCE_DEPTH);
   entry.tx_offset = tx_offset_t'($rtoi(-PERF_SOURCE_DEPTH / unit * 256.0 - 0.5));
+  return entry;
+endfunction
+
+// Phased-probe line: four beams from the array centre, the outermost steered
+// by last_degrees and the others 0.2 degrees apart towards the axis, with an
+// f-number of 1.5 and a 60-degree acceptance cone
+function automatic line_entry_t perf_fan_entry(tx_desc_t desc, int length, int start,
+                                               real last_degrees);
+  line_entry_t entry = focused_entry(desc, NUM_BEAMS, length, 2, start);
+  real         toward_axis = (last_degrees > 0.0) ? -PERF_FAN_STEP_DEGREES : PERF_FAN_STEP_DEGREES;
+  for (int b = 0; b < NUM_BEAMS; b++) begin
+    real radians = (last_degrees + real'(NUM_BEAMS - 1 - b) * toward_axis) * 3.14159265358979 /
+        180.0;
+    entry.beam[b].direction.sin_v = real_to_dir($sin(radians));
+    entry.beam[b].direction.cos_v = real_to_dir($cos(radians));
+  end
+  entry.f_number = FNUM_W'(24);
+  entry.accept_cos = CUTOFF_W'(PERF_WIDE_ACCEPT_COS);
+  return entry;
+endfunction
+
+// Convex-probe line: four beams 0.1 degrees apart on the arc, the outermost
+// from the centre of element edge_element, each along the local normal, at an
+// f-number of 2 and a 60-degree acceptance cone
+function automatic line_entry_t perf_convex_entry(tx_desc_t desc, int aperture, int edge_element);
+  int          start = $rtoi(2.0 * PERF_CONVEX_START_DEPTH / sample_distance_m(sound_speed) + 0.5);
+  real         outermost = element_angle(edge_element);
+  real         toward_centre = ((outermost > 0.0) ? -PERF_BEAM_STEP_DEGREES :
+                                PERF_BEAM_STEP_DEGREES) * 3.14159265358979 / 180.0;
+  line_entry_t entry = focused_entry(
+      desc, NUM_BEAMS, PERF_CONVEX_LENGTH, PERF_CONVEX_DECIM, start
+  );
+  entry.aperture_start = ELEMENT_W'(aperture);
+  for (int b = 0; b < NUM_BEAMS; b++) begin
+    real angle = outermost + real'(NUM_BEAMS - 1 - b) * toward_centre;
+    entry.beam[b].origin.x = metres_to_coord(probe_radius * $sin(angle));
+    entry.beam[b].origin.z = metres_to_coord(probe_radius * ($cos(angle) - 1.0));
+    entry.beam[b].direction.sin_v = real_to_dir($sin(angle));
+    entry.beam[b].direction.cos_v = real_to_dir($cos(angle));
+  end
+  entry.f_number = FNUM_W'(32);
+  entry.accept_cos = CUTOFF_W'(PERF_WIDE_ACCEPT_COS);
+  return entry;
+endfunction
+
+function automatic line_entry_t perf_member(line_entry_t entry, int members, int member);
+  entry.comp_members_minus_one = COMP_COUNT_W'(members - 1);
+  entry.comp_member = COMP_COUNT_W'(member);
+  entry.comp_weight = COMP_WEIGHT_W'(128 / members);
   return entry;
 endfunction
 
@@ -239,14 +361,23 @@ task automatic perf_latency(string kind, line_entry_t fired[$], output int worst
 
   worst = -1;
   foreach (fired[n]) begin
-    longint needed = u_scoreboard.trigger_samples[n] + perf_last_offset(fired[n]);
+    longint sure;
+    longint possible;
+    longint needed;
     longint latency;
+    perf_newest(fired[n], sure, possible);
+    if (sure < 0) test_fail($sformatf("line %0d has no weighted pair at its last sample", n));
+    needed = u_scoreboard.trigger_samples[n] + sure;
     if (beats[n] == 0) test_fail($sformatf("line %0d has no data", n));
     if (!perf_adc_cycle.exists(needed)) test_fail($sformatf("sample %0d never presented", needed));
     latency = longint'(beats[n]) - longint'(perf_adc_cycle[needed]);
     $display("line %0d (%s): trigger %0d + %0d = sample %0d, cycle %0d, last beat %0d, %0d cycles",
-             n, kind, u_scoreboard.trigger_samples[n], needed - u_scoreboard.trigger_samples[n],
-             needed, perf_adc_cycle[needed], beats[n], latency);
+             n, kind, u_scoreboard.trigger_samples[n], sure, needed, perf_adc_cycle[needed],
+             beats[n], latency);
+    if (possible != sure) begin
+      $display("line %0d (%s): pairs at the edge of the aperture or cone may read up to sample %0d",
+               n, kind, u_scoreboard.trigger_samples[n] + possible);
+    end
     if (latency > worst) worst = int'(latency);
   end
 endtask
@@ -321,21 +452,24 @@ endtask
 // ----------------------------------------------------------------------------
 // Latency
 // ----------------------------------------------------------------------------
+// The build without options prints its kinds with the prefix min_
 task automatic perf_run_latency(string kind, line_entry_t lines[$], int repeats);
   line_entry_t fired  [$];
   longint      sample;
   int          worst;
+  if (!HAS_COMPOUND && !HAS_TAP && !HAS_WAVE_TX) kind = {"min_", kind};
   perf_ring(perf_slot_samples(lines), 16);
   perf_bus();
   bring_up(lines, lines.size());
   perf_start();
 
+  // A compounding group gives one line, at the member that closes it
   sample = next_firing_sample();
   for (int n = 0; n < repeats * lines.size(); n++) begin
     line_entry_t entry = lines[n%lines.size()];
     fire(sample, entry.tx_desc);
     echo_point(sample, 0.0, 20.0e-3);
-    fired.push_back(entry);
+    if (entry.comp_member == entry.comp_members_minus_one) fired.push_back(entry);
     sample += perf_interval(entry);
   end
   wait_lines(fired.size());
@@ -391,6 +525,104 @@ task automatic test_latency_diverging();
     perf_run_latency($sformatf("diverging_%0d", $rtoi(angles[a])), lines, 2);
   end
   sound_speed = saved_speed;
+endtask
+
+// Phased probe at 2.5 MHz: four beams from the array centre fanned out to
+// 45 degrees either side, over 2 to 26 mm and over the near field alone
+// (2 to 5 mm)
+task automatic test_latency_phased();
+  int  start = $rtoi(2.0 * PERF_MIN_DEPTH / sample_distance_m(sound_speed) + 0.5);
+  int  lengths[2] = '{PERF_SHORT_LENGTH, PERF_NEAR_LENGTH};
+  real saved_frequency = frequency;
+  frequency = PERF_LOW_FREQUENCY;
+  foreach (lengths[l]) begin
+    line_entry_t lines[$];
+    lines.push_back(perf_fan_entry(8'd1, lengths[l], start, 45.0));
+    lines.push_back(perf_fan_entry(8'd2, lengths[l], start, -45.0));
+    $display("latency: phased lines of %0d samples from sample %0d, beams to 45 degrees",
+             lengths[l], start);
+    perf_run_latency((l == 0) ? "phased_45" : "phased_45_near", lines, 2);
+  end
+  frequency = saved_frequency;
+endtask
+
+// Convex probe of 192 elements at 0.5 mm pitch on a 60 mm radius, at the
+// lowest sound speed. The beams start at the outermost element of either end
+// and run along the local normal, so the aperture is one-sided.
+task automatic test_latency_convex();
+  real         saved_speed = sound_speed;
+  real         saved_pitch = pitch;
+  real         saved_frequency = frequency;
+  line_entry_t lines                           [$];
+  sound_speed  = PERF_SLOW_SOUND_SPEED;
+  pitch        = PERF_CONVEX_PITCH;
+  probe_radius = PERF_CONVEX_RADIUS;
+  frequency    = PERF_LOW_FREQUENCY;
+  lines.push_back(perf_convex_entry(8'd1, NUM_ELEMENTS - NUM_CHANNELS, NUM_ELEMENTS - 1));
+  lines.push_back(perf_convex_entry(8'd2, 0, 0));
+  $display("latency: convex lines of %0d samples from sample %0d", lines[0].length,
+           lines[0].start_sample);
+  perf_run_latency("convex_edge", lines, 2);
+  sound_speed  = saved_speed;
+  pitch        = saved_pitch;
+  probe_radius = 0.0;
+  frequency    = saved_frequency;
+endtask
+
+// Decimation 8 and 16: four beams of 2,048 samples and one beam of 2,047,
+// whose first output covers a partial group
+task automatic test_latency_decimation();
+  int decimations[2] = '{8, 16};
+  foreach (decimations[d]) begin
+    line_entry_t lines[$];
+    lines.push_back(focused_entry(
+                    8'd1, NUM_BEAMS, PERF_SHORT_LENGTH, decimations[d], PERF_SHORT_START,
+                    PERF_BEAM_SPACING));
+    lines.push_back(focused_entry(
+                    8'd2, 1, PERF_SHORT_LENGTH - 1, decimations[d], PERF_SHORT_START));
+    perf_run_latency($sformatf("decim_%0d", decimations[d]), lines, 2);
+  end
+endtask
+
+// Compounding groups: four focused firings, and plane waves at -10 to 10
+// degrees sharing a depth step of one half. Each group is measured from the
+// last needed sample of its closing firing.
+task automatic test_latency_compound();
+  real angles[5] = '{-10.0, -5.0, 0.0, 5.0, 10.0};
+  line_entry_t focused[$];
+  line_entry_t plane[$];
+  for (int m = 0; m < PERF_FOCUSED_MEMBERS; m++) begin
+    focused.push_back(perf_member(
+                      focused_entry(
+                          tx_desc_t'(1 + m), NUM_BEAMS, PERF_SHORT_LENGTH, 2, PERF_SHORT_START,
+                          PERF_BEAM_SPACING
+                      ),
+                      PERF_FOCUSED_MEMBERS,
+                      m
+                      ));
+  end
+  perf_run_latency("compound_focused_4", focused, 2);
+
+  foreach (angles[a]) begin
+    line_entry_t entry = perf_plane_entry(tx_desc_t'(1 + a), angles[a]);
+    entry.depth_step   = DEPTH_STEP_HALF;
+    entry.start_sample = depth_index_t'(PERF_SHORT_START);
+    plane.push_back(perf_member(entry, $size(angles), a));
+  end
+  perf_run_latency("compound_plane_5", plane, 2);
+endtask
+
+// Raw-channel tap lines of 2,048 and 512 samples on four spread channels
+task automatic test_latency_tap();
+  int          lengths[2] = '{PERF_SHORT_LENGTH, 512};
+  line_entry_t lines      [$];
+  foreach (lengths[l]) begin
+    line_entry_t entry = focused_entry(tx_desc_t'(1 + l), 1, lengths[l], 1, PERF_SHORT_START);
+    entry.out_mode = OUT_TAP;
+    entry.tap_channels = {6'd63, 6'd40, 6'd17, 6'd3};
+    lines.push_back(entry);
+  end
+  perf_run_latency("tap", lines, 3);
 endtask
 
 // ----------------------------------------------------------------------------
@@ -501,11 +733,16 @@ endtask
 task automatic run_perf_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "throughput":        test_throughput();
-    "latency":           test_latency();
-    "latency_plane":     test_latency_plane();
-    "latency_diverging": test_latency_diverging();
-    "image_dump":        test_image_dump();
-    default:             found = 1'b0;
+    "throughput":         test_throughput();
+    "latency":            test_latency();
+    "latency_plane":      test_latency_plane();
+    "latency_diverging":  test_latency_diverging();
+    "latency_phased":     test_latency_phased();
+    "latency_convex":     test_latency_convex();
+    "latency_decimation": test_latency_decimation();
+    "latency_compound":   test_latency_compound();
+    "latency_tap":        test_latency_tap();
+    "image_dump":         test_image_dump();
+    default:              found = 1'b0;
   endcase
 endtask

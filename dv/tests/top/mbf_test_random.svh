@@ -118,8 +118,7 @@ task automatic read_schedule(string folder);
       "G": begin
         int cycles;
         void'($fscanf(handle, " %d", cycles));
-        u_adc.gap_index  = random_base + sample;
-        u_adc.gap_cycles = cycles;
+        u_adc.add_gap(random_base + sample, cycles);
         random_cover("adc_gap");
       end
       "W", "S": begin
@@ -247,6 +246,8 @@ task automatic reset_under_traffic(int aim);
   u_tx.cancel();
   u_adc.stop_echoes();
   u_adc.gap_index = -1;
+  u_adc.gap_queue_index.delete();
+  u_adc.gap_queue_cycles.delete();
   @(posedge clk);
   rst_n <= 1'b1;
   @(negedge clk);

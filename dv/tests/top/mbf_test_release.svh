@@ -281,7 +281,7 @@ function automatic void compare_release(output longint base);
       bad = 1'b1;
     end
     if (!bad && got.state == DESC_COMPLETE) begin
-      foreach (release_words[want_n][k]) begin
+      for (int k = 0; k < release_words[want_n].size(); k++) begin
         if (k >= u_scoreboard.lines[got_n].words.size() ||
             u_scoreboard.lines[got_n].words[k] !== release_words[want_n][k]) begin
           release_fail($sformatf("descriptor %0d word %0d: 0x%08h, model 0x%08h", got_n, k,

@@ -751,3 +751,143 @@ task automatic test_trig_word0_swap();
   trig_check_walk_pos();
   check_trigger_record(test_name);
 endtask
+
+// ----------------------------------------------------------------------------
+// Walk writes while triggers wait in the intake
+// ----------------------------------------------------------------------------
+// A storm of one trigger per cycle runs while word 0 of the walk entry is
+// written in the inactive bank. Each such write stops decisions for at least
+// three cycles and a storm never lets the intake catch up, so triggers wait
+// when ENABLE is cleared, with the last storm trigger in the PREADY cycle of
+// that write. WALK_POS or FRAME_LEN is then written in every second cycle.
+// The first attempts must be refused, one must be taken within the 128-cycle
+// drain of the intake, and none after it refused. Entry 1 expects entry 0's
+// descriptor, so a storm trigger decided on the written walk would show as a
+// CONFIG token. The enable after the write starts from the written walk.
+localparam tx_desc_t TRIG_DRAIN_DESC = 8'd90;
+localparam int TRIG_DRAIN_LEAD = 60;        // storm cycles before the first word 0 write
+localparam int TRIG_DRAIN_WRITES = 4;       // word 0 writes during the storm
+localparam int TRIG_DRAIN_LIMIT = 128;      // cycles from the disable to an empty intake
+localparam int TRIG_DRAIN_TRIES = 80;
+localparam int TRIG_DRAIN_LENGTH = 64;
+
+bit  trig_storm_on = 1'b0;
+bit  trig_storm_stopped = 1'b0;
+longint trig_storm_last = 0;
+
+// One trigger two samples ahead in every cycle, up to the PREADY cycle of the
+// write that clears ENABLE, whose setup phase ends the storm
+task automatic trig_storm_feed();
+  forever begin
+    @(negedge clk);
+    if (!trig_storm_on) continue;
+    if (psel && !penable && pwrite && paddr == REG_CTRL) begin
+      trig_storm_on = 1'b0;
+      trig_storm_stopped = 1'b1;
+      continue;
+    end
+    trig_storm_last = adc_index + 2;
+    fire(trig_storm_last, TRIG_DRAIN_DESC);
+  end
+endtask
+
+task automatic trig_drain_round(string what, logic [APB_ADDR_W-1:0] addr, logic [31:0] data);
+  logic        [31:0] value;
+  bit                 error;
+  bit                 refused      [TRIG_DRAIN_TRIES];
+  int                 first_taken = -1;
+  line_words_t        words = encode_line_entry(entries[0]);
+
+  // Storm, word 0 writes, then the disable and the attempts back to back
+  trig_clear_counts();
+  set_enable(1'b1);
+  trig_storm_stopped = 1'b0;
+  trig_storm_on = 1'b1;
+  repeat (TRIG_DRAIN_LEAD) @(posedge clk);
+  for (int k = 0; k < TRIG_DRAIN_WRITES; k++) begin
+    write_reg(line_word_addr(1 - shadow_bank, 0, 0), words[0][31:0]);
+  end
+  u_apb.apb_post(1'b1, REG_CTRL, '0);
+  for (int k = 0; k < TRIG_DRAIN_TRIES; k++) u_apb.apb_post(1'b1, addr, data);
+  u_apb.apb_collect(value, error);
+  if (error) test_fail("CTRL write refused");
+  if (!trig_storm_stopped) test_fail("the storm did not reach the disabling write");
+  for (int k = 0; k < TRIG_DRAIN_TRIES; k++) begin
+    u_apb.apb_collect(value, error);
+    refused[k] = error;
+    if (!error && first_taken < 0) begin
+      first_taken = k;
+      $display("TRIG: %s taken %0d cycles after the disable, %0d attempts refused", what,
+               2 * (k + 1), k);
+    end
+  end
+
+  // Refused while triggers wait, taken once the intake has drained
+  if (first_taken < 0) test_fail($sformatf("%s refused %0d times", what, TRIG_DRAIN_TRIES));
+  if (first_taken == 0) begin
+    tb_error($sformatf("%s taken at the first attempt, with storm triggers waiting", what));
+  end
+  if (2 * (first_taken + 1) > TRIG_DRAIN_LIMIT + 2) begin
+    tb_error($sformatf("%s still refused %0d cycles after the disable", what,
+                       2 * first_taken));
+  end
+  for (int k = first_taken + 1; k < TRIG_DRAIN_TRIES; k++) begin
+    if (refused[k]) tb_error($sformatf("%s refused again after it was taken", what));
+  end
+
+  // Every storm trigger decided on the walk before the write
+  trig_settle(trig_storm_last);
+  u_scoreboard.replay(log_start);
+  check_trigger_record({test_name, " storm, ", what});
+endtask
+
+// Relaxed triggers from the written walk. The one numbered token_at meets
+// entry 1 and is a CONFIG token.
+task automatic trig_drain_after(string what, int position, int frame_length, int token_at);
+  logic [31:0] value;
+  longint sample;
+  longint last;
+  trig_clear_counts();
+  walk.position = position;
+  walk.frame_length = frame_length;
+  trig_check_walk_pos();
+  read_reg(REG_FRAME_LENGTH, value);
+  if (value != frame_length) test_fail($sformatf("FRAME_LEN reads %0d, expected %0d", value,
+                                                 frame_length));
+  set_enable(1'b1);
+  sample = next_firing_sample();
+  for (int k = 0; k < 3; k++) begin
+    fire(sample, TRIG_DRAIN_DESC);
+    last = sample;
+    sample += TRIG_STEP;
+  end
+  trig_settle(last);
+  set_enable(1'b0);
+  trig_check_walk_pos();
+  u_scoreboard.replay(log_start);
+  check_trigger_record({test_name, " after ", what});
+  if (u_scoreboard.lines.size() <= token_at ||
+      u_scoreboard.lines[token_at].desc.cause != DROP_CONFIG ||
+      u_scoreboard.lines[token_at].desc.index != 1) begin
+    test_fail($sformatf("%s: trigger %0d after the write was not decided on entry 1", what,
+                        token_at));
+  end
+endtask
+
+task automatic test_trig_walk_drain();
+  line_entry_t lines[$];
+  lines.push_back(trig_entry(TRIG_DRAIN_DESC, 1, TRIG_DRAIN_LENGTH));
+  lines.push_back(trig_entry(TRIG_DRAIN_DESC, 1, TRIG_DRAIN_LENGTH));
+  apply_reset();
+  restart_log();
+  program_static();
+  program_tables(lines, 1);
+  fork
+    trig_storm_feed();
+  join_none
+
+  trig_drain_round("WALK_POS", REG_WALK_POS, 32'd1);
+  trig_drain_after("WALK_POS", 1, 1, 0);
+  trig_drain_round("FRAME_LEN", REG_FRAME_LENGTH, 32'd2);
+  trig_drain_after("FRAME_LEN", 0, 2, 1);
+endtask
