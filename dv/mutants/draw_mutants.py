@@ -9,7 +9,9 @@ again, and existing rows are left byte for byte as they are.
 """
 
 import argparse
+import glob
 import hashlib
+import json
 import os
 import re
 import subprocess
@@ -22,6 +24,9 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 from run_tests import parse_list  # noqa: E402
 
 SEED = b"Mindanao-BF mutants"
+SHIPPED = ["rtl/mbf.f", "rtl/mbf_min.f"]
+MODEL_LIST = "dv/models/models.f"
+TOP = "mbf_top"
 HEADER = ["id", "file", "line", "unit", "class", "operator", "test", "old", "new", "waiver"]
 
 # ----------------------------------------------------------------------------
@@ -126,6 +131,8 @@ def logic_lines(path):
         stripped = code.strip()
         if not stripped:
             continue
+        # A block name after begin ends the line as begin does
+        ending = re.sub(r"\bbegin\s*:\s*[\w$]+$", "begin", stripped)
 
         # Assertion and other conditional blocks
         if re.match(r"`(ifdef|ifndef)\b", stripped):
@@ -167,7 +174,7 @@ def logic_lines(path):
         # Statement continuation
         if statement is not None:
             kind = statement
-            statement = None if stripped.endswith((";", "begin")) else statement
+            statement = None if ending.endswith((";", "begin")) else statement
             if kind == "skip":
                 continue
             yield number, text, code, 0, kind
@@ -194,7 +201,7 @@ def logic_lines(path):
         else:
             if (first_word in SKIP_WORDS or stripped[0] in ".)}" or DECL_RE.match(code)
                     or INSTANCE_RE.match(code)):
-                if not stripped.endswith((";", "begin", "end")) and first_word not in (
+                if not ending.endswith((";", "begin", "end")) and first_word not in (
                         "always_ff", "always_comb", "else", "begin", "end", "for"):
                     statement = "skip"
                 continue
@@ -208,8 +215,8 @@ def logic_lines(path):
             logical = LOGIC_OPS.search(code[protect:]) is not None
             named = bool(words & CONTROL_WORDS) or any(w.endswith(CONTROL_ENDINGS) for w in words)
             kind = "control" if (in_reset or named or logical) else "data"
-        if not stripped.endswith((";", "begin", "end", ")")) or (
-                not cond and not stripped.endswith((";", "begin", "end"))):
+        if not ending.endswith((";", "begin", "end", ")")) or (
+                not cond and not ending.endswith((";", "begin", "end"))):
             statement = kind
         yield number, text, code, protect, kind
 
@@ -473,6 +480,84 @@ OPERATORS = ["invert_condition", "eq_to_ne", "lt_to_le", "add_to_sub", "and_to_o
 
 
 # ============================================================================
+# Lines that the shipped builds elaborate
+# ============================================================================
+def tree_nodes(node):
+    stack = [node]
+    while stack:
+        item = stack.pop()
+        if isinstance(item, dict):
+            yield item
+            stack.extend(item.values())
+        elif isinstance(item, list):
+            stack.extend(item)
+
+
+def build_lines(filelist, scratch):
+    """(file, line) of every node of one build after parameter elaboration.
+
+    Only modules that the top reaches through its instances count, because
+    the dump also keeps each module with its default parameters, and a
+    generate branch that the build does not take has no node there.
+    """
+    tree = os.path.join(scratch, "design.tree.json")
+    meta = os.path.join(scratch, "design.meta.json")
+    cmd = ["verilator", "--json-only", "--timescale", "1ns/1ps", "lint/verilator.vlt",
+           "-f", filelist, "-f", MODEL_LIST, "--top-module", TOP,
+           "--json-only-output", tree, "--json-only-meta-output", meta,
+           "-Mdir", scratch, "--dump-tree-json"]
+    try:
+        result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    except OSError as exc:
+        sys.exit(f"draw_mutants: verilator: {exc.strerror}")
+    if result.returncode != 0:
+        sys.exit(f"draw_mutants: elaboration of {filelist} failed:\n{result.stderr}")
+    stages = glob.glob(os.path.join(scratch, "*_param.tree.json"))
+    if len(stages) != 1:
+        sys.exit(f"draw_mutants: {len(stages)} dumps after parameter elaboration of {filelist}")
+
+    with open(meta) as handle:
+        names = {key: value["filename"] for key, value in json.load(handle)["files"].items()}
+    with open(stages[0]) as handle:
+        design = json.load(handle)
+    modules = {module["addr"]: module for module in design["modulesp"]}
+    tops = [module["addr"] for module in design["modulesp"] if module["name"] == TOP]
+    if len(tops) != 1:
+        sys.exit(f"draw_mutants: no single {TOP} in the elaboration of {filelist}")
+
+    # Modules that the top reaches
+    reached = set()
+    pending = tops
+    while pending:
+        addr = pending.pop()
+        if addr in reached:
+            continue
+        reached.add(addr)
+        pending += [node["modp"] for node in tree_nodes(modules[addr])
+                    if node.get("type") == "CELL"]
+
+    lines = set()
+    for addr in reached:
+        for node in tree_nodes(modules[addr]):
+            match = re.match(r"(\w+),(\d+):", node.get("loc", ""))
+            if match and match.group(1) in names:
+                lines.add((os.path.normpath(names[match.group(1)]), int(match.group(2))))
+    return lines
+
+
+def elaborated_lines(filelists):
+    """Union of the elaborated lines of the given builds."""
+    lines = set()
+    for filelist in filelists:
+        with tempfile.TemporaryDirectory(prefix="mbf_elab_") as scratch:
+            found = build_lines(filelist, scratch)
+        if not found:
+            sys.exit(f"draw_mutants: no elaborated line in {filelist}")
+        lines |= found
+    return lines
+
+
+# ============================================================================
 # Draw
 # ============================================================================
 def shuffled(items, tag):
@@ -504,8 +589,11 @@ def unit_files():
     return files
 
 
-def candidates(names):
-    """Logic lines with at least one fault, keyed 'file:line'."""
+def candidates(names, elaborated=None):
+    """Logic lines with at least one fault, keyed 'file:line'.
+
+    With a set of elaborated lines, a line outside it is left out.
+    """
     found = {}
     for name in names:
         relative = "rtl/" + name
@@ -518,6 +606,8 @@ def candidates(names):
         for number, text, code, protect, kind in logic_lines(path):
             # Only lines unique in their file, so that a moved line is found again
             if counts[text] != 1 or "\t" in text or not text.startswith(code):
+                continue
+            if elaborated is not None and (relative, number) not in elaborated:
                 continue
             faults = operator_sites(code, protect, COND_RE.match(code) is not None)
             faults = [(name_, new + text[len(code):]) for name_, new in faults
@@ -547,6 +637,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--units", default="", help="comma-separated units, default all")
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
+    parser.add_argument("--builds", default=",".join(SHIPPED),
+                        help="comma-separated file lists of the builds whose lines can be drawn")
     parser.add_argument("--dry-run", action="store_true", help="print the rows only")
     args = parser.parse_args()
 
@@ -561,36 +653,46 @@ def main():
         if UNITS[unit][0] not in listed:
             print(f"draw_mutants: warning: test {UNITS[unit][0]} of {unit} is not in "
                   f"{os.path.relpath(args.list, ROOT)}", file=sys.stderr)
-    if args.count % 2:
-        sys.exit("draw_mutants: the count must be even, half control and half data")
+    if args.count < 1:
+        sys.exit("draw_mutants: the count must be at least 1")
 
     rows = read_table(args.table)
     taken = {(row["file"], row["old"]) for row in rows}
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
 
-    # Candidate queues per unit and class
+    # Candidate queues per unit and class, on lines that a shipped build holds
+    elaborated = elaborated_lines([b for b in args.builds.split(",") if b])
     queues = {}
     for unit in units:
-        found = candidates(files[unit])
+        found = candidates(files[unit], elaborated)
         for kind in ("control", "data"):
             keys = sorted(k for k, v in found.items()
                           if v[3] == kind and (v[0], v[2]) not in taken)
             queues[unit, kind] = [found[k] for k in shuffled(keys, f"{unit}:{kind}")]
 
-    # Round robin over the units in a drawn order
+    # One round robin over the units in a drawn order, control lines first and
+    # data lines from the next unit on. An odd count gives its extra line to
+    # the class that the table holds fewer rows of.
+    control_rows = sum(row["class"] == "control" for row in rows)
+    need_control = args.count // 2
+    if args.count % 2 and control_rows <= len(rows) - control_rows:
+        need_control += 1
     order = shuffled(sorted(units), "units")
     drawn = []
-    for kind in ("control", "data"):
-        need = args.count // 2
+    position = 0
+    for kind, need in (("control", need_control), ("data", args.count - need_control)):
+        idle = 0
         while need:
-            progress = False
-            for unit in order:
-                if need and queues[unit, kind]:
-                    drawn.append((unit, kind, queues[unit, kind].pop(0)))
-                    need -= 1
-                    progress = True
-            if not progress:
-                sys.exit(f"draw_mutants: too few {kind} lines in {','.join(units)}")
+            unit = order[position % len(order)]
+            position += 1
+            if queues[unit, kind]:
+                drawn.append((unit, kind, queues[unit, kind].pop(0)))
+                need -= 1
+                idle = 0
+            else:
+                idle += 1
+                if idle == len(order):
+                    sys.exit(f"draw_mutants: too few {kind} lines in {','.join(units)}")
 
     new_rows = []
     for unit, kind, (relative, number, text, _, faults) in drawn:
