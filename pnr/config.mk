@@ -53,7 +53,11 @@ export PDN_TCL            = $(PNR_HOME)/pnr/pdn.tcl
 # ----------------------------------------------------------------------------
 # Timing repair and hooks
 # ----------------------------------------------------------------------------
-export HOLD_SLACK_MARGIN  = 0.2
+# mbf_cond takes every ADC lane straight from the ports, where the minimum
+# input delay of 0.5 ns meets a clock tree of 1.2 ns at the slow corner, and
+# a margin of 0.2 ns left one lane 0.061 ns short of hold after routing
+PNR_HOLD_MARGIN_mbf_cond  = 0.3
+export HOLD_SLACK_MARGIN  = $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),0.2)
 export TNS_END_PERCENT    = 100
 
 export PRE_FLOORPLAN_TCL  = $(PNR_HOME)/pnr/reset_untimed.tcl

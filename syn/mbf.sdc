@@ -56,15 +56,16 @@ proc set_unit_budget {direction max_delay ports} {
 
 # Line-table word 0, registered in mbf_regs, through the sequencer's decision
 # to the line context store and back to the register file's bank state. Each
-# unit gets the same share of the cycle as it takes of that path. The stage
-# times are provisional (syn/README.rst section 3.3): register 0.45 ns,
-# decision 3.88 ns to the context and 1.50 ns to the swap, context 1.15 ns and
-# bank state 0.70 ns with setup.
-set lt_word_out   14.07
-set lt_word_in    [expr {$unit_cycle - $lt_word_out}]
-set alloc_out     3.22
+# unit gets its stage time of that path in the whole-block netlist of make
+# synth, and the spare of the path is shared in proportion to those times
+# (syn/README.rst section 3.3). A share below the port path that the unit's
+# layout alone measured is raised to it with 0.1 ns of room, and the
+# sequencer gives up the difference.
+set lt_word_in    0.45
+set lt_word_out   [expr {$unit_cycle - $lt_word_in}]
+set alloc_out     2.95
 set alloc_in      [expr {$unit_cycle - $alloc_out}]
-set swap_out      4.05
+set swap_out      4.18
 set swap_in       [expr {$unit_cycle - $swap_out}]
 
 if {[llength [get_ports -quiet o_seq_lt_rdata*]] > 0} {
@@ -92,20 +93,20 @@ if {[llength [get_ports -quiet i_swap_apply*]] > 0} {
   set_unit_budget input $swap_in [get_ports i_swap_apply*]
 }
 
-# Delayed sample, mbf_dbuf to the weight multipliers of mbf_rot. The sample
-# leaves a register of mbf_dbuf, so its share is the clock-to-output time and
-# the wire across. The rest of the cycle goes to the multiplier of each lane.
-set sample_out    12.325
-set sample_in     [expr {$unit_cycle - $sample_out}]
+# Delayed sample, from a register of mbf_dbuf straight into a register at the
+# input of mbf_rot. The cycle is shared in proportion to the two stage times,
+# the launching register with its net and the setup of the capturing one.
+set sample_in     8.58
+set sample_out    [expr {$unit_cycle - $sample_in}]
 set dbuf_sample   [expr {[llength [get_ports -quiet o_sample*]] > 0 && [llength [get_ports -quiet i_next_ptr*]] > 0}]
 set rot_sample    [expr {[llength [get_ports -quiet i_sample*]] > 0 && [llength [get_ports -quiet i_front_depth*]] > 0}]
 
 if {$dbuf_sample} {
-  # weight multiplier of a rotation lane
+  # input register of a rotation lane
   set_unit_budget output $sample_out [get_ports o_sample*]
 }
 if {$rot_sample} {
-  # output register of the delay buffer and the wire to the lane
+  # output register of the delay buffer and the wire across
   set_unit_budget input $sample_in [get_ports i_sample*]
 }
 
