@@ -5,15 +5,19 @@ Mindanao-BF Fixed-Point Datapath
 1. Design
 =========
 
-This document gives the fixed-point algorithm of every unit bit-exactly, in
-the order the data flows: conditioning, ring and window, delay, aperture,
-rotation, summation, filter, compounding and output packing. A bit-true model
-built from it reproduces the block's memory image. The port-level behavior,
+Every unit of the block computes on integers on fixed grids, and its
+algorithm is given here bit-exactly, unit by unit in the order of the data
+flow: conditioning, ring and window, delay, aperture, rotation, summation,
+filter, compounding and output packing. A bit-true model built from these
+rules reproduces the block's memory image. The port-level behavior,
 registers and table formats are in the interface specification.
 
-Notation used throughout: rnd(x, n) = floor((x + 2^(n-1)) / 2^n) is round half
-up by an arithmetic shift of n bits; floor(x / 2^n) is an arithmetic shift
-right; sat(x, w) clamps x to the range of a w-bit two's complement number.
+The notation below is used throughout.
+
+* rnd(x, n) = floor((x + 2^(n-1)) / 2^n) is round half up by an arithmetic
+  shift of n bits.
+* floor(x / 2^n) is an arithmetic shift right.
+* sat(x, w) clamps x to the range of a w-bit two's complement number.
 
 2. Channel conditioning
 =======================
@@ -177,12 +181,12 @@ word that holds sample L when both conditions below hold.
   signed 32-bit value and floor4(L) = L with its two low bits cleared.
 * It fits: R + (4 - L mod 4) <= 24.
 
-Lanes L mod 4 to 3 of the word are read and L moves to the next word. The
-word is lost when W - floor4(L) > G at the read (G = 2,048 once the ring has
+Lanes L mod 4 to 3 of the word are read and L moves to the next word. The word
+is lost when W - floor4(L) > G at the read (G = 2,048 once the ring has
 filled), and every sample read from it carries the lost flag. The word lands
-in the buffer in the next cycle, behind the samples already there. When the base passes a sample that was
-never loaded, which only happens on a channel that no beam needs, that
-sample is skipped.
+in the buffer in the next cycle, behind the samples already there. When the
+base passes a sample that was never loaded, which only happens on a channel
+that no beam needs, that sample is skipped.
 
 Each channel registers the written and lost conditions of its load word one
 cycle ahead. Every group of eight channels holds its own copy of W and G,
@@ -210,8 +214,14 @@ For pair (c, b) the index into the window is::
 
 where base is the base of the current output sample. When i <= 15 the pair
 takes entry i. An index above 15 is never reduced modulo 16. It is clamped to
-15, and the pair takes the sample at base + 15. When the pair is needed (see
-section 4) this is a window error.
+15, and the pair takes the sample at base + 15. When the pair is needed
+(section 3.4) this is a window error.
+
+A clamped pair does not hold the front, so it can read entry 15 + step before
+that entry is loaded (15 + step >= F). The entry can then still hold a sample
+of the previous line. Such a read carries neither the lost flag nor the
+overrange flag, and its sample is undefined. Once the entry is loaded, the
+clamped read carries the flags of the sample at base + 15.
 
 The selected samples of all pairs are registered into ``o_sample`` on
 ``i_advance`` (F1). For a tap line, ``o_tap_samples[t]`` is the selection of
@@ -225,7 +235,7 @@ pairs are instead beam 0 of the four tap channels, and ``i_active`` is
 ignored.
 
 ``o_ready`` is high for a token beat. For any other beat it is high when the
-windows belong to the beat's line (section 5) and every needed pair has its
+windows belong to the beat's line (section 3.5) and every needed pair has its
 sample in the buffer. Exactly, with d = ptr[c][b] - b0, a needed pair holds
 the front while d < 17 and d >= F. A needed pair with d of 17 or more is a
 window error and does not hold the front, so a window error never stalls the
@@ -246,7 +256,10 @@ next line, with R = F = 0, b0 = min over beams of ``i_next_ptr`` and L =
   beat's own ``i_ptr`` and ``i_line_ts``.
 
 The windows belong to a line when its ``i_line_ts`` equals the timestamp of
-the restart. When the next line's samples are already in the ring, its start
+the restart. A preload that begins after ``i_next_valid`` was low is taken
+for a new line and restarts the windows even when its timestamp equals that
+of the current windows, because two triggers in one ADC gap give two lines
+with one timestamp. When the next line's samples are already in the ring, its start
 beat is ready at most 8 cycles after the previous line's last beat was taken
 (10 cycles without a preload). When the front is idle for 16 cycles or more
 after a preload, the start beat is ready at once.
@@ -277,7 +290,8 @@ datapath continues in every case.
 
 The overrange count of a line is the number of needed pairs, summed over the
 line's beats, whose selected sample has the overrange flag set. A window-error
-pair counts its clamped sample. The count saturates at 65,535.
+pair counts its clamped sample on every beat at which that sample is loaded
+(section 3.3). The count saturates at 65,535.
 
 3.6.3 Event
 ~~~~~~~~~~~
@@ -326,11 +340,10 @@ transmit time, the distance and the fraction are summed and rounded once to
 4.1 Notation and grids
 ----------------------
 
-Every value is an integer on a fixed grid. rnd(x, n) denotes
-floor((x + 2^(n-1)) / 2^n), that is round half up by an arithmetic shift of n
-bits, and floor(x / 2^n) denotes truncation toward minus infinity. Products are
-exact. A result narrower than its expression keeps its low bits (two's
-complement wrap); inside the valid ranges of section 8 no value wraps.
+Every value is an integer on a fixed grid, with rnd and floor as defined in
+section 1. Products are exact. A result narrower than its expression keeps its
+low bits (two's complement wrap), and inside the valid ranges of section 4.8
+no value wraps.
 
 The grids of the engine are listed below.
 
@@ -446,12 +459,14 @@ carry chain.
 
 The state (E0, dQ0, D0) of every channel and of the source is written to the
 shadow state of the next line. The pointer of the first output sample is
-formed from it by sections 5 and 6 (with no previous pointer) and presented on
-o_next_ptr. For a tap line o_next_ptr is n0 for every pair.
+formed from it by sections 4.5 and 4.6 (with no previous pointer) and
+presented on o_next_ptr. For a tap line o_next_ptr is n0 for every pair.
 
 Every line goes through the same setup, whatever its beam count and output
 mode, and all four beams are computed. The trackers of a tap line do not
-step.
+step. A line whose aperture start exceeds 128 ends its setup at the decode
+of its words, before the first slot, and is dropped with CONFIG
+(microarchitecture specification, section 5.7).
 
 4.4 Tracking recurrence
 -----------------------
@@ -517,20 +532,42 @@ line is loaded from the shadow state in the cycle its predecessor's last
 sample leaves the tracker, so a line switch adds no cycle when the next setup
 is done.
 
-A setup takes 16 line-table reads, one decode cycle, 12 cycles of beam
-constants (two multipliers, one operation per cycle, eight more for the
-plane-wave terms run during the sweep) and two result registers, 64 geometry
-reads, the port register of the geometry word and the setup pipeline of 21
-cycles (section 4.3). The line table returns its data two cycles after a
-grant. With grants in the cycle of each request, o_setup_done pulses 126
-cycles after the request was taken, within the budget of 128 cycles. Every cycle without a grant adds one cycle.
+The cycles of a setup are listed below, counted from the cycle in which the
+request is taken, with every read granted in its request cycle. Every cycle
+that a read waits for its grant adds one cycle.
 
-The sum of the two products of a beam constant is registered before it is
-rounded. The rounded constants stay next to the multipliers, where the
-plane-wave terms read v_x and v_z back, and the channel setup, the transmit
-time and the trackers take copies registered one cycle later. The two
-registers keep the multiplier paths short in the whole-block layout and add
-two cycles before the transmit source enters the sweep.
+.. list-table:: Setup timing
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 1 to 16
+     - Line-table reads, each word returned two cycles after its grant
+   * - 19
+     - Decode of the last word, which arrived in cycle 18
+   * - 20
+     - ``o_setup_entry_valid`` and the start of the beam constants
+   * - 37
+     - Transmit source enters the setup pipeline
+   * - 38 to 101
+     - Geometry reads, each word returned one cycle after its grant
+   * - 103
+     - Last channel enters the setup pipeline from the port register
+   * - 124
+     - Last channel leaves the 21 stages of section 4.3
+   * - 126
+     - ``o_setup_done``, within the budget of 128 cycles
+
+The beam constants take one operation per cycle on two multipliers, twelve
+for the focus and curvature terms and eight more for the plane-wave terms,
+which run during the sweep. The last of the twelve is issued in cycle 32 and
+passes the two multiplier stages, the sum register, the rounding register and
+the output copy, so the transmit source enters in cycle 37. The sum of the two
+products is registered before it is rounded. The rounded constants stay next
+to the multipliers, where the plane-wave terms read v_x and v_z back, and the
+channel setup, the transmit time and the trackers take copies registered one
+cycle later. The two registers keep the multiplier paths short in the
+whole-block layout.
 
 4.8 Accuracy and valid ranges
 -----------------------------
@@ -581,7 +618,7 @@ serves them.
 The engine evaluates 32 pairs per cycle (eight channels, four beams), so one
 zone takes 8 cycles. The other half of its capacity evaluates zones 0 and 1
 of the next line in the background, which keeps a line switch free of cost
-when the next setup has finished in time (section 6).
+when the next setup has finished in time (section 5.6).
 
 5.1 Lateral gate
 ----------------
@@ -613,7 +650,8 @@ operations in the order given. ``>>>`` is an arithmetic shift (floor).
      - g = L * f_number
      - 30 bits
    * - 6
-     - G = 2^26 - 1 if g >= 2^26, the element is dead, b > ``beams_minus_one`` or the line is a tap line; otherwise G = g
+     - G = 2^26 - 1 if g >= 2^26, the element is dead, b >
+       ``beams_minus_one`` or the line is a tap line, and G = g otherwise
      - 26 bits
 
 With F = f_number / 16, G / 4 equals 128 * 2F * L, so 128 x = G / (4 r) for
@@ -634,7 +672,8 @@ finds with one division per ray. Each zone then costs two compares.
 The line constants below are computed from the held ``i_setup_entry`` and are
 ready 9 cycles after ``i_setup_entry_valid``. The first ``i_setup_elem_valid``
 must therefore come at least 8 cycles after ``i_setup_entry_valid`` (an
-assertion checks it). The delay engine leaves about 20.
+assertion checks it). The delay engine sends its first channel 23 cycles
+after ``o_setup_entry_valid``.
 
 .. list-table:: Line constants of the cutoff
    :header-rows: 1
@@ -658,7 +697,7 @@ assertion checks it). The delay engine leaves about 20.
 H_b is the zone-0 focus relative to the beam origin and W_b the focus advance
 per zone (16 s u). For every element and beam the steps below follow, with
 nx = ``normal_sin`` and nz = ``normal_cos`` (Q1.14) and d = (dx, dz) from
-step 1 of section 1.
+step 1 of section 5.1.
 
 .. list-table:: Accepted zones of a pair
    :header-rows: 1
@@ -722,7 +761,7 @@ quotients at two bits per stage, so the bounds of an element follow 10 cycles
 after its stage A0 register.
 
 Zone z of the line is accepted when Z_first <= z <= Z_last. Zone indices run
-up to 4098 (section 6), so N never admits a zone. Dead elements, unused beams
+up to 4098 (section 5.6), so N never admits a zone. Dead elements, unused beams
 and tap lines have no weight whatever their bounds. The cutoff is exact for the
 integers above. Against the cosine computed in real arithmetic from the
 quantized positions, directions and normals, the decision may differ only
@@ -946,7 +985,7 @@ Frequencies are given per output sample, which equals one ADC sample for a
 focused line with ``depth_step = 0x2000`` and for a plane-wave line whose
 step is set so that its echo time advances one sample per output sample. The
 same word is taken as cycles per ADC sample for the fractional delay in
-section 2, so the profile of a line with any other step must be programmed
+section 6.2, so the profile of a line with any other step must be programmed
 in those units. Tokens advance neither F nor theta.
 
 6.2 Products
@@ -1097,7 +1136,7 @@ K a x exp(j phi) / 256 in real arithmetic.
    * - Angle error
      - 1.25e-4 * K * abs(a x) / 256
 
-The unit test holds every I and Q to 1.6 LSB plus the angle term, and
+The ``rot`` unit test holds every I and Q to 1.6 LSB plus the angle term, and
 measured a worst phase error of 1.27e-4 rad (0.0013 sample at 1 MHz) on
 products above 2^17, with a mean error below 0.03 LSB.
 
@@ -1313,7 +1352,8 @@ The accumulator sums the decimated IQ lines of the members of a compounding
 group, each weighted, and sends one normalized line at the position of the
 last member. It holds 4,096 samples of four beams, I and Q, at 24 bits per
 component. Lines that are not compounded pass through unchanged with the same
-latency. The group rules are in the interface section of this unit.
+latency. The group rules are those of the interface specification, section
+6.6.
 
 9.1 Arithmetic
 --------------
@@ -1360,9 +1400,9 @@ ends without reading it is discarded.
 -----------
 
 Every output beat leaves 4 cycles after its input beat, for bypassed lines,
-tokens and the last member alike. An injected drop token (interface section)
-leaves 4 cycles after the beat slot it takes, one cycle ahead of the first beat
-of the line that interrupted the group.
+tokens and the last member alike. An injected drop token (microarchitecture,
+section 6.2) leaves 4 cycles after the beat slot it takes, one cycle ahead of
+the first beat of the line that interrupted the group.
 
 10. Output DMA packing
 ======================
@@ -1415,8 +1455,9 @@ Address of a burst to its first data beat offered           2
 Last sample of a line to its last data beat accepted        20 at most
 ==========================================================  ========
 
-The last figure was measured with one to four beams, 301 samples and an idle
-unit. The last burst of a line holds the words that were buffered but not yet sent
+The last figure was measured by the ``dma`` unit test with one to four beams,
+301 samples, an idle unit and write responses two cycles after the last beat.
+The last burst of a line holds the words that were buffered but not yet sent
 when the line ended, up to 16, and they leave one per cycle after the line's
 end. Before a line's first data burst, the in-progress descriptor costs one
 write-response round trip, during which the line's words wait in the FIFO.
@@ -1455,4 +1496,7 @@ splits that figure, and the widths of the sections above meet each part.
 
 The delay-engine unit test measures the worst error of pointer and fraction
 against the exact expression for linear, convex and phased geometries and
-prints it per geometry. ``make accuracy`` collects these figures.
+prints it per geometry. The front test measures the applied delay whole, from
+the sample that the delay buffer took and the phase of the rotation's
+products at 1, 2.5 and 15 MHz, for every channel and beam. ``make accuracy``
+collects these figures.

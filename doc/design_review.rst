@@ -8,15 +8,17 @@ Mindanao-BF Design Review Record
 Two reviews of the architecture plan, made from the requirements and the
 plan alone, worked concrete cases through it and kept only the faults that a
 failing case could show. Each fault, its severity, the change made and the
-test or run that covers it are listed below. Faults that tests of the built
-block found later are listed in section 4. Test names are those of
-``dv/tests.list``.
+test or run that covers it are listed below. Faults that tests, proofs and
+mutants of the built block found later are listed in section 4 with their
+fixes. Test names are those of
+``dv/tests.list``, and proofs are the tasks of ``make formal`` named by
+file and task (``seq/order`` is task ``order`` of ``dv/formal/seq/seq.sby``).
 
 2. First review
 ===============
 
 The first review covered ordinary operation, limits with errors and mode
-changes, and the budgets.
+changes, and the budgets. Its findings are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -45,7 +47,7 @@ changes, and the budgets.
      - Serious
      - At least 13 bits of full-circle phase, with the product omega f kept
        unrounded before the rotation. The budget is 1/64 + 3/256 + 1/256.
-     - ``tb_mbf_rot`` (phase error at 1, 2.5 and 15 MHz) and
+     - ``rot`` unit test (phase error at 1, 2.5 and 15 MHz) and
        ``delay_accuracy`` (pointer and fraction). No single test
        measures both parts together.
    * - R1-3
@@ -99,7 +101,8 @@ changes, and the budgets.
      - Serious
      - The write-back follows the read by one cycle, so no bank sees two
        accesses in one cycle.
-     - ``comp`` unit test at R = 1 with the bank assertion
+     - ``comp`` unit test at R = 1 with the bank assertion, ``comp/sum``
+       (bank reads and sums, bounded at 10 cycles)
    * - R1-9
      - A plane wave at 15 degrees over 8,192 samples arrives faster than one
        output sample per cycle consumes it. The front lags by about 140 cycles
@@ -135,8 +138,8 @@ changes, and the budgets.
 3. Second review
 ================
 
-The second review read the corrected plan and the requirements. No case was
-run before the fixes below were made.
+The second review read the corrected plan and the requirements. Its
+findings are listed below. No case was run before the fixes were made.
 
 .. list-table::
    :header-rows: 1
@@ -244,10 +247,11 @@ tests that now cover it.
        without a descriptor.
      - Serious
      - The sequencer decides one trigger per cycle from a prefetched entry.
-       A trigger is still lost when all 16 tags are held by lines past the
-       firing queue (known issue).
-     - ``seq`` unit test, ``formal_seq`` and the proof ``seq/burst``,
-       ``rel_bursts_mid_1``, ``rel_bursts_full_1``
+       The case of all 16 tags held by lines past the firing queue is
+       row B-11.
+     - ``seq`` unit test, ``formal_seq``, the bounded check ``seq/burst``
+       (8 cycles), the proof ``seq/drained`` (walk settings changed only
+       with the intake drained), ``rel_bursts_mid_1``, ``rel_bursts_full_1``
    * - B-4
      - A line whose delay runs two or more samples ahead of its pointer,
        because its depth step is too large, has its fraction clamped and is
@@ -308,9 +312,9 @@ tests that now cover it.
        item with cause BUSY as soon as a tag is free, ahead of the next
        decision, so every trigger of an enabled block is in exactly one
        descriptor.
-     - ``seq`` unit test, proofs ``seq/order`` and ``seq/burst``,
-       ``top_storm_tags``, ``top_storm_tags_drain``, ``rel_storm_tags``,
-       ``rel_storm_tags_token``
+     - ``seq`` unit test, the proof ``seq/order``, the bounded check
+       ``seq/burst``, ``top_storm_tags``, ``top_storm_tags_drain``,
+       ``rel_storm_tags``, ``rel_storm_tags_token``
    * - B-12
      - A trigger in every cycle keeps the sequencer's walk reads ahead of
        line setup on the line-table port, so setup runs past its budget
@@ -390,3 +394,99 @@ tests that now cover it.
      - The interface specification gives the order of drop causes, and
        both runners take it from one function.
      - ``rel_cause_order``, ``rel_slot_end``
+   * - B-20
+     - A reset of the block with every table kept. The reset clears the
+       geometry scale word of both banks, although the interface
+       specification leaves table contents unreset, so the lines fired
+       after it are complete but focused wrongly.
+     - Serious
+     - The scale words are table data and, like the flop tables, have no
+       reset.
+     - ``regs`` unit test (scale read back and exported after a reset),
+       ``top_reset_tables_kept``, ``min_reset_tables_kept``,
+       ``top_rules_reset_kept``, ``min_rules_reset_kept``
+   * - B-21
+     - A reset of the block with every table kept. The walk decides on a
+       copy of word 0 of entry 0 that the reset cleared, so the restart rule
+       never fires and every trigger becomes a SEQUENCE token until that
+       word is written again.
+     - Serious
+     - The copy of word 0 of entry 0 in the register file has no reset, so
+       it holds what the line-table memory holds.
+     - ``regs`` unit test (copy compared with the table in every cycle after
+       a reset), ``top_reset_walk_kept``, ``min_reset_walk_kept``,
+       ``top_rules_reset_kept``, ``min_rules_reset_kept``
+   * - B-22
+     - A trigger taken while ``i_adc_valid`` is low, after the first cycle
+       of a gap, is stamped with the first sample after the gap, and its
+       line is complete instead of an ADC drop. A second trigger in the same
+       gap takes the same timestamp and ends as a WINDOW drop.
+     - Serious
+     - The interface specification counts the trigger's own cycle as part
+       of the gap and stamps the trigger with the index of the next sample
+       (section 4.6). The sequencer gives a trigger in a gap the gap count of
+       the last valid cycle, or one below the reset count before the first
+       valid sample, so its line is an ADC drop. The delay buffer restarts
+       its windows for every new preload, also one with the timestamp of the
+       line ahead.
+     - ``top_adc_gap_trigger``, ``top_adc_gap``, ``min_adc_gap``, ``seq``
+       and ``seq_min`` unit tests (gap positions),
+       ``top_rules_gap_triggers``, ``min_rules_gap_triggers``
+   * - B-23
+     - A line whose weighted pair is more than 15 samples above its window
+       base from its first beat on, fired right after a line that lost
+       samples to an overrun, reads the clamped window entry 15 with the
+       previous line's lost flag and is dropped as OVERRUN instead of
+       WINDOW. The overrange count of such a line takes the previous line's
+       overrange flags in the same way.
+     - Medium
+     - Window entries 15 and 16 of each channel carry neither flag until the
+       line has loaded them. The gate is formed from the registered fill
+       ahead of the beam multiplexer, so the selection path is unchanged.
+       The channel asserts that a clamped read with a flag reads a loaded
+       entry.
+     - ``dbuf`` unit test (scenario ``clamp``, a clamped pair read right
+       after an overrun line and after a line of overrange samples),
+       ``top_random_43``, ``min_random_86``
+   * - B-24
+     - A line whose ``aperture_start`` exceeds 128, so that its aperture
+       reaches elements 192 to 255, is set up from geometry words that
+       cannot be written and is written complete.
+     - Serious
+     - The interface specification drops such a line with CONFIG at its
+       setup (sections 6.3 and 8). The delay engine checks the start on the
+       registered word 1 in its decode cycle, reports CONFIG on an event port
+       of its own and runs the line as a token without geometry reads.
+     - ``top_aperture_edge``, ``min_aperture_edge``, ``top_rules_aperture``,
+       ``min_rules_aperture``
+   * - B-25
+     - A write of ``WALK_POS`` or ``FRAME_LEN`` after a disable, while
+       triggers still wait in the intake, is taken, so a waiting trigger is
+       decided at the written position and the words held ahead are lost.
+     - Medium
+     - The interface specification refuses such a write with PSLVERR while
+       any trigger waits (case E3, section 6.1). The sequencer flags a
+       non-empty intake from its count register, and the register file
+       refuses the write when the flag is set in its setup cycle.
+     - ``regs`` unit test (refused, then taken once the flag falls),
+       the assertion ``a_walk_write_idle``, ``top_trig_walk_drain``,
+       ``top_rules_walk_pos_waiting``, ``min_rules_walk_pos_waiting``,
+       ``top_rules_frame_len_waiting``, ``min_rules_frame_len_waiting``
+   * - B-26
+     - A group item of three samples broken off one cycle after its last
+       beat. Its held write-back to a parity bank is written three cycles
+       later, after the group ended, where the datapath specification
+       (section 9.2) discards it. Only the closing line of another group
+       can break a group off with a read in that cycle, and such a line is
+       a COMPOUND drop whose sums are never output. The late write lands
+       before the next group's first member writes that sample, so no data
+       was corrupted in any case run.
+     - Serious
+     - The item that breaks the group off marks the beat that moves to the
+       write-back stage with the drop token as ended. A write-back of an
+       ended beat that meets a read in its bank is not held and is lost to
+       the read. The mark is carried in a pipeline register, so no path is
+       longer.
+     - ``comp`` unit test (late_writeback, and a check that no held
+       write-back drains after its group ended), ``formal_comp_owned``,
+       the bounded check ``comp/owned`` (10 cycles)

@@ -22,8 +22,8 @@ round-trip time of 2d samples.
 1.1 Build options
 -----------------
 
-Three parameters of ``mbf_top`` leave options out. The default build has all
-three. The second shipped build has all three set to 0.
+Three parameters of ``mbf_top`` leave options out, as listed below. The
+default build has all three. The second shipped build has all three set to 0.
 
 .. list-table::
    :header-rows: 1
@@ -143,7 +143,7 @@ The ports take up traffic again as follows:
 
 * An APB access whose setup phase is in the cycle that starts at edge B (the
   setup phase is sampled at edge B + 1) is served normally, with the access
-  timing of section 5. The master must not present a setup phase that is
+  timing of section 5.2.1. The master must not present a setup phase that is
   sampled at edges A + 1 to B.
 * ADC samples and triggers are taken from edge B + 1 on. A valid sample
   taken at edge B + 1 has the index 0.
@@ -157,7 +157,7 @@ owed, is accepted and ignored. A response owed across the reset that arrives
 after the block has issued new transactions is counted against them, so the
 system must not let one arrive that late.
 
-Reset returns every register to the reset value in section 5, empties the
+Reset returns every register to the reset value in section 5.3, empties the
 firing queue, the line contexts, the output FIFO and the compounding
 accumulator, marks bank 0 of every table active, and clears the sample counter.
 Table contents (both banks of the line, geometry, apodization and filter
@@ -171,7 +171,8 @@ tables) are RAM and flop arrays that reset does not clear.
 
 A firing is announced by ``i_tx_trigger`` with its transmit descriptor index.
 The block timestamps the trigger with the index of the ADC sample presented
-in the same cycle, checks it against the next entry of the line-table walk,
+in the same cycle (section 4.6 gives the timestamp of a trigger in a cycle
+without a sample), checks it against the next entry of the line-table walk,
 captures the active bank of every table for the line, and queues it. The
 delay engine sets up the next line while the current one runs. The front of
 the datapath produces one output sample per cycle unless it waits for data.
@@ -220,30 +221,84 @@ Triggers while the block is disabled are ignored and yield no descriptor.
 
 The front produces at most one output sample per cycle. A line leaves the
 firing queue at the earliest in the cycle after the first output sample of
-the line ahead of it is taken at the front, and its setup is done at most 128
-cycles after it leaves, at any trigger rate. Setup reads take the line table
+the line ahead of it is taken at the front. Setup reads take the line table
 ahead of the sequencer and the register bus, and the geometry memory ahead of
-the register bus, so every setup read is granted in its request cycle and
-setup takes 126 cycles. The bound of 128 cycles counts every cycle from the
-cycle in which the line leaves the queue to the cycle in which its setup is
-done.
+the register bus, so every setup read is granted in its request cycle at any
+trigger rate. The setup of a line that leaves the queue in cycle a is
+therefore done in cycle a + 126.
 
-A line switch loses at most 16 cycles at the front. The lost cycles are
-counted from the latest of the three events below to the cycle in which the
-next line's first output sample is taken, less one.
+On a beam line a pair is needed when it is weighted, and on a tap line the
+needed pairs are beam 0 of the four tap channels. Within a line the front
+waits only while a needed pair reads a sample that is not yet in its window.
+The table below gives the latest cycle in which each output sample of a line
+is taken. In it, t(k) is the cycle in which the newest sample read by a needed
+pair of output sample k is presented at the ADC lanes, and the 31 cycles cover
+the conditioning unit (4), the rest of the ring word (up to 3) and the load
+into the window (24).
 
-* The last output sample of the previous line, or a token, is taken.
-* The setup of the next line is done.
-* The next line's first output sample waits for a sample that a weighted pair
-  reads and that is not yet written to the ring.
+==========================  ===================================================
+Output sample               Taken no later than the later of
+==========================  ===================================================
+k = 0                       t(0) + 31, and e + 17, where e is the later of the
+                            cycle in which the line's setup is done and the
+                            cycle in which the last output sample or the token
+                            of the line ahead is taken
+k > 0                       t(k) + 31, and the cycle after output sample k - 1
+==========================  ===================================================
 
-A trigger must therefore follow the previous accepted trigger by at least
-max(L + 16, 144) cycles, where L is the length of the previous accepted line
-and 144 is the setup time of 128 cycles plus the switch. The front keeps up
-with lines fired at exactly this interval. A trigger that arrives sooner sets
-the EARLY_TRIGGER status bit and the early flag of its line. It is still
-accepted, and the firing queue and the ring absorb the backlog until they
-would overrun.
+The cycles from e to the first output sample, less one, are lost at the line
+switch. A switch therefore loses at most 16 cycles.
+
+Consider two lines, the second waiting in the firing queue while the first
+runs, with no output sample of either line waiting for data. The second line
+leaves the queue one cycle after the first line's first output sample and is
+set up 126 cycles later, and the first line's last output sample is taken
+L - 1 cycles after its first, L being its length. The two first output
+samples are therefore at most max(L + 16, 144) cycles apart, with 144 =
+1 + 126 + 17. A trigger must follow the previous accepted trigger by at least
+this interval, where L is the length of the previous accepted line. The front
+keeps up with lines fired at exactly this interval, because the delay from a
+trigger to its line's first output sample then never grows from one line to
+the next. A trigger that arrives sooner sets the EARLY_TRIGGER status bit and
+the early flag of its line. It is still accepted, and the firing queue and
+the ring absorb the backlog until the ring overruns (section 4.5).
+
+4.5 Ring overrun
+----------------
+
+Every channel keeps its last 2,048 conditioned samples in a ring. The lag of a
+sample s is the number of samples presented at the ADC lanes before the cycle
+in which the front takes s, less s. The count is the timestamp that a trigger
+in that cycle would take. When ``i_adc_valid`` is high in each of the four
+cycles before that cycle, the following holds for a sample read by a needed
+pair (section 4.4):
+
+* A sample taken with a lag of 2,044 or less is never lost.
+* At the first output sample of a line, a sample read with a lag above 2,092
+  is lost, and the line is dropped with OVERRUN (section 8).
+
+Each cycle with ``i_adc_valid`` low among those four lowers both figures by
+one. The datapath specification (section 3.2.3) gives the same limits, 2,040
+and 2,088, counted at the input of the delay buffer. That input follows the
+ADC lanes by the four cycles of the conditioning pipeline (microarchitecture
+specification, section 3.2), so it has received four samples fewer.
+
+4.6 Triggers in ADC gaps
+------------------------
+
+A trigger can arrive in a cycle with ``i_adc_valid`` low. It is taken and
+decided like any other trigger, and its timestamp is the index of the next
+sample presented at the ADC lanes, which is the value of SAMPLE_COUNT in
+that cycle. The echo of the cycles from the trigger to the end of the gap is
+missing from the trigger's line, so the trigger's own cycle counts as a cycle
+of a gap, and a line accepted from such a trigger is dropped with cause ADC
+(section 8). The rule holds for every cycle of a gap,
+the first and the last included, for each trigger when several arrive in one
+gap, and for a trigger taken before the first valid sample after reset.
+
+Two triggers in one gap take the same timestamp, so when both are accepted as
+lines the second is early (section 6.8). A trigger in a gap that becomes a
+drop token or a BUSY reject keeps that outcome, with the timestamp above.
 
 5. Registers and tables
 =======================
@@ -358,11 +413,12 @@ cases are listed below.
    E2      Write to a read-only register (ID, FEATURES, STATUS, IRQ_PENDING, BANKS,
            SAMPLE_COUNT)
    E3      Write while CTRL.ENABLE = 1 to FRAME_LEN, WALK_POS, RING_BASE, SLOT_STRIDE,
-           SLOT_COUNT, DESC_BASE, DEAD_LO, DEAD_HI or LANE_MAP
+           SLOT_COUNT, DESC_BASE, DEAD_LO, DEAD_HI or LANE_MAP, or write to FRAME_LEN
+           or WALK_POS while a trigger waits in the intake (section 6.1)
    E4      Write that would leave FRAME_LEN[8:0] outside 1 to 256 or SLOT_COUNT[15:0] at 0
    E5      Write to SWAP requesting a table whose swap is already pending (no request of
            that write takes effect)
-   E6      Write to a table bank that is active, in use (section 5.3), or the shadow bank
+   E6      Write to a table bank that is active, in use (section 5.5.3), or the shadow bank
            of a table with a swap pending
    ======  ==============================================================================
 
@@ -373,7 +429,8 @@ The registers are listed below. Reserved bits read as zero and ignore writes.
 In a build with fewer than 64 channels (FEATURES[7:0]), the LANE_MAP bytes and
 DEAD_LO and DEAD_HI bits of the missing channels are reserved, and every
 LANE_MAP word stays mapped.
-RW* registers are writable only while CTRL.ENABLE is 0 (case E3).
+RW* registers are writable only while CTRL.ENABLE is 0, and FRAME_LEN and
+WALK_POS only while no trigger waits in the intake either (case E3).
 
 .. table:: Register map
 
@@ -388,7 +445,7 @@ RW* registers are writable only while CTRL.ENABLE is 0 (case E3).
    0x008   CTRL          RW      0x0         [0] ENABLE
    0x00C   STATUS        RO      0x0         [2:0] lines in the firing queue,
                                              [8:4] line tags in use
-   0x010   EVENTS        W1C     0x0         Sticky event bits, table 3.2
+   0x010   EVENTS        W1C     0x0         Sticky event bits, section 5.3.2
    0x014   IRQ_ENABLE    RW      0x0         [17:0] interrupt enable per event bit
    0x018   IRQ_PENDING   RO      0x0         EVENTS and IRQ_ENABLE
    0x020   SWAP          W, R    0x0         Write: [3:0] swap table t at the next line,
@@ -523,9 +580,11 @@ reads return x and z sign-extended to 32 bits.
    ==================  ======================================================
 
 Elements 0 to 191 exist. Offsets 0x004 to 0x00C and from 0xC10 up are
-unmapped. Positions and dead flags of both banks share one 512 x 64 memory and
-normals one 1,024 x 32 memory, so a register access to either bank waits while
-the delay engine reads geometry.
+unmapped, so the records of elements 192 to 255 cannot be written, and a line
+whose aperture would reach them is dropped (section 6.3). Positions and dead
+flags of both banks share one 512 x 64 memory and normals one 1,024 x 32
+memory, so a register access to either bank waits while the delay engine
+reads geometry.
 
 5.4.3 Apodization window
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -632,7 +691,8 @@ The outcomes below hold wherever two requests meet on one register or table.
    Two writes to one table entry or register           Applied in APB order, the last one wins
    Hardware sets an event bit as software clears it    The bit stays set
    Descriptor count as software writes the counter     The written value is kept
-   WALK_POS or FRAME_LEN write while enabled           PSLVERR, nothing changes
+   WALK_POS or FRAME_LEN write while enabled or        PSLVERR, nothing changes
+   while a trigger waits in the intake
    Register read of a line-table word that the         The read waits, then returns the stored
    sequencer or delay engine is reading                word
    Table write and a hardware read of the same bank    Cannot happen: the bank is active or in
@@ -647,8 +707,10 @@ The outcomes below hold wherever two requests meet on one register or table.
 
 A trigger is a one-cycle pulse of i_tx_trigger with the transmit descriptor
 index on i_tx_desc. Triggers while CTRL.ENABLE is 0 are ignored and produce no
-descriptor. A trigger taken while enabled is stamped with i_sample_count and
-i_gap_count of that cycle and placed in a 20-entry intake queue. It is
+descriptor. A trigger taken while enabled is stamped with its timestamp
+(section 4.1) and the ADC gap count, and placed in a 20-entry intake queue. A
+trigger in a cycle with i_adc_valid low takes the gap count of the cycles
+before its gap, so that the gap counts against its line (section 4.6). It is
 decided even if the block is disabled before its turn. A write to
 CTRL.ENABLE applies to triggers from the cycle after its PREADY cycle, so a
 trigger in the PREADY cycle of the write is ignored when the write sets
@@ -705,13 +767,13 @@ transmitter by one entry for each undecided trigger, and section 6.2 brings it
 back within one frame of SEQUENCE tokens. A trigger goes undecided only when
 20 triggers wait in the intake. A burst of at most 20 triggers that finds the
 intake empty is therefore decided in full at any spacing, and so are triggers
-at least two cycles apart, provided that FRAME_LEN does not change while the
-block is enabled and that ENABLE is set no sooner than the third cycle after a
-WALK_POS write. The register rules and separate APB transfers ensure these two
-conditions. At any spacing down to one trigger per cycle, every trigger is a
-line, a drop token or a member of a BUSY run, line setup keeps its bound of
-section 4.4, and register access keeps the wait-state bounds of section
-5.2.1.
+at least two cycles apart, provided that WALK_POS and FRAME_LEN change only
+while no trigger waits and that ENABLE is set no sooner than the third cycle
+after a WALK_POS write. The register rules of case E3 and separate APB
+transfers ensure these two conditions. At any spacing down to one trigger per
+cycle, every trigger is a line, a drop token or a member of a BUSY run, line
+setup keeps its bound of section 4.4, and register access keeps the
+wait-state bounds of section 5.2.1.
 
 Line-table writes do not hold up decisions for long. A write to word 0 of an
 entry that lands in the cycle after the sequencer's read of that entry is
@@ -720,14 +782,29 @@ after it starts a new read, and one on a restart target drops the kept word.
 Writes to any other table word leave the held words alone. Software can
 therefore load the shadow bank at the full APB rate during a scan.
 
+A trigger waits in the intake from the cycle after it is taken up to the cycle
+in which it is decided, and an undecided trigger up to the cycle in which the
+trigger ahead of it is decided. A write to WALK_POS or FRAME_LEN while any
+trigger waits gets PSLVERR and changes nothing (case E3). Unlike the other
+checks, this one is made on the intake as it is in the setup cycle, so a write
+whose setup cycle is the decision cycle of the last waiting trigger is refused
+as well. Such a write would drop every word that the sequencer holds, so each
+restart after it costs decisions, and triggers taken on both sides of a short
+disable could then fill the intake. It would also have triggers taken before
+it decided at a walk position meant for later ones. The triggers taken before
+the write that clears ENABLE are still decided, and software retries a refused
+write. When no register access goes to the line table, the intake is empty no
+later than 128 cycles after the PREADY cycle of the write that clears ENABLE.
+
 6.2 Walk and decision
 ---------------------
 
 The walk position p starts at 0 after reset and can be written through
-WALK_POS while the block is disabled. FRAME_LEN entries form a frame. For every
-trigger the sequencer first fixes the bank set (section 6.7), then reads word 0 of
-entry p (W) and of entry 0 (Z) from the line-table bank of that set and checks
-the rules below in order. The first rule that applies gives the outcome.
+WALK_POS while the block is disabled and no trigger waits (section 6.1).
+FRAME_LEN entries form a frame. For every trigger the sequencer first fixes
+the bank set (section 6.7), then reads word 0 of entry p (W) and of entry 0
+(Z) from the line-table bank of that set and checks the rules below in
+order. The first rule that applies gives the outcome.
 
 .. table:: Decision rules
 
@@ -777,6 +854,20 @@ An entry that meets any condition below is a CONFIG drop.
 
 R is decim_minus_one + 1. A compounded beam line has ceil(length / R)
 decimated samples, so the limit allows exactly 4,096.
+
+Channel c of a line receives element aperture_start + ((c - aperture_start)
+mod 64), so the aperture of a line covers 64 elements from aperture_start on,
+and aperture_start must not exceed 128 on a probe of 192 elements. An entry
+with a larger aperture_start (word 1) is also a CONFIG drop, for every line,
+beam or tap. The sequencer reads word 0 only, so it decides the trigger as a
+line by section 6.2: the trigger takes a tag, its group place and the check
+of section 6.8. The delay engine finds the fault when it reads word 1 at
+setup and reports CONFIG for the line before its first beat. The line then
+passes the front as a drop token, in one cycle and without waiting for data.
+It writes no slot data, and its only descriptor is a final descriptor with
+state 3, cause CONFIG and the fields of a drop token (section 7.2.1), which
+carries the early flag when its trigger was early. A group place taken by
+such a line makes its group a COMPOUND drop (section 6.6).
 
 6.4 Firing queue, tags and tokens
 ---------------------------------
@@ -974,13 +1065,14 @@ Tokens and BUSY rejects are not checked and do not move T.
 ----------------------
 
 The store has 16 tags. The offered free tag is the lowest-numbered free one. A
-tag is allocated on i_alloc, which writes the whole context and sets the status
-to cause = ctx.cause, flags = 0 and overrange count = 0. While i_alloc is low the
-reject fields and the group skip of i_alloc_ctx (rejects, reject_timestamp,
-reject_index, group_skip) are copied every cycle into the context of the most
-recently allocated tag as long as that tag is allocated. This is how a BUSY run
-reaches the context. Once that tag is freed, nothing is copied until the next
-allocation, which writes the whole context of the new line.
+tag is allocated on i_alloc, which writes the whole context and sets the
+status to cause = ctx.cause, flags = 0 and overrange count = 0. While i_alloc
+is low the reject fields and the group skip of i_alloc_ctx (rejects,
+reject_timestamp, reject_index, group_skip) are copied every cycle into the
+context of the most recently allocated tag as long as that tag is allocated.
+This is how a BUSY run reaches the context. Once that tag is freed, nothing is
+copied until the next allocation, which writes the whole context of the new
+line.
 
 Settings from the delay engine (i_cfg_we) are written to the tag given. Line
 events update the status of their tag in the cycle after they arrive. The first
@@ -1249,7 +1341,7 @@ the one that section 8.1 gives.
      - Outcome
    * - Transmit descriptor index differs from the walk's entry
      - 1 SEQUENCE
-     - Drop token, the walk advances (section 6)
+     - Drop token, the walk advances (section 6.2)
    * - Trigger while the firing queue is full or no tag is free
      - 2 BUSY
      - Counted into the run's BUSY descriptor (section 6.5)
@@ -1259,7 +1351,10 @@ the one that section 8.1 gives.
        descriptor
      - 3 CONFIG
      - Drop token
-   * - Sample of a weighted pair overwritten in the ring
+   * - aperture_start above 128, so the aperture passes element 191
+     - 3 CONFIG
+     - Line dropped at setup, descriptor of a drop token (section 6.3)
+   * - Sample of a weighted pair overwritten in the ring (section 4.5)
      - 4 OVERRUN
      - Line dropped
    * - Weighted pair's pointer more than 15 samples above its window base
@@ -1270,8 +1365,8 @@ the one that section 8.1 gives.
        sample or above it by two samples or more
      - 6 DELAY
      - Line dropped, the fraction is clamped
-   * - ``i_adc_valid`` low between the line's trigger and its last output
-       sample at the front
+   * - ``i_adc_valid`` low in the cycle of the line's trigger or in any
+       later cycle up to its last output sample at the front (section 4.6)
      - 7 ADC
      - Line dropped
    * - Output FIFO full
@@ -1316,6 +1411,7 @@ a cause at a fixed point of the line, as the following table shows.
    ======================  =================  ==============================================
    Cause                   Reported by        Reported
    ======================  =================  ==============================================
+   CONFIG (aperture)       Delay engine       At the line's setup, before its first beat
    DELAY                   Delay engine       One cycle after the first sample with a delay
                                               error is taken at the front
    OVERRUN, WINDOW, ADC    Delay buffer       Four cycles after the line's last beat is
@@ -1325,6 +1421,8 @@ a cause at a fixed point of the line, as the following table shows.
 
 The order that follows from these points is listed below.
 
+#. CONFIG found at setup (section 6.3) wins over every other cause, because
+   the line takes no sample and no other unit reports a cause for it.
 #. DELAY wins over OVERRUN, WINDOW and ADC in the same line, whatever the
    order in time of the samples or the ADC gap that raise them, because the
    delay buffer reports only after the line's last beat.
@@ -1332,10 +1430,16 @@ The order that follows from these points is listed below.
    one wins. On one beat OVERRUN wins over WINDOW. ADC is raised at the last
    beat only, so it stands only when no beat raised OVERRUN or WINDOW.
 #. A cause reported upstream wins over the DMA's OVERFLOW or AXI unless the
-   DMA drops the line first. A word leaves the DMA's packer 50 cycles after
-   the front takes the last sample it depends on (46 in a build without
-   HAS_COMPOUND) at the soonest, so the DMA can drop the line first only on a
-   word whose samples the front took that long before the upstream report.
+   DMA drops the line first. A word leaves the DMA's packer exactly 50 cycles
+   after the front takes the last sample it depends on (46 in a build without
+   HAS_COMPOUND), because every path after the sample window has a fixed
+   latency (section 4.1). The DMA drops a line for a word that has left the
+   packer, when the word finds the FIFO full or passes the slot end or when
+   its burst receives an error response, so it can drop the line first only
+   for a word whose last sample the front took at least that latency before
+   the upstream report. An error response on the in-progress descriptor is
+   tied to no word, and against an upstream cause the order is free: the
+   cause that reaches the line status first is written.
 #. The descriptor of a line or token that holds a compounding group place
    carries COMPOUND for any cause, the slot end included (sections 6.6 and
    7.5).

@@ -5,8 +5,10 @@ Mindanao-BF Microarchitecture
 1. Design
 =========
 
-The block is divided into the units below. Each is one module with the
-``mbf_`` prefix, and ``mbf_top`` connects them by name.
+The block is divided into the units below. Each unit is a module with the
+``mbf_`` prefix, some with submodules of their own, and ``mbf_top`` connects
+them by name. The compounding accumulator is built only with
+``HAS_COMPOUND`` and the tap delay only with ``HAS_TAP``.
 
 .. list-table::
    :header-rows: 1
@@ -15,6 +17,10 @@ The block is divided into the units below. Each is one module with the
    * - Module
      - Unit
      - Function
+   * - ``mbf_reset``
+     - Reset registers
+     - One registered copy of the reset for every unit, so reset takes
+       effect one cycle after the port is sampled low
    * - ``mbf_regs``
      - Registers and tables
      - APB4 slave, control and status, interrupt, both banks of the line,
@@ -36,8 +42,8 @@ The block is divided into the units below. Each is one module with the
        tap read, readiness and window, overrun and ADC errors
    * - ``mbf_delay``
      - Focusing delay engine
-     - Line setup, exact receive tracking, transmit models, pointer and
-       fraction of every channel and beam
+     - Line setup, aperture check, exact receive tracking, transmit models,
+       pointer and fraction of every channel and beam
    * - ``mbf_apod``
      - Aperture and apodization
      - Zone-based dynamic aperture, window weight, dead elements
@@ -77,9 +83,12 @@ window. The front advances when all three agree::
 
 Every F0 register of the delay, aperture, delay-buffer and rotation units moves
 only on ``advance``, so the front stalls as a whole. On ``advance`` the delay
-buffer registers the selected samples into stage F1, and the rotation unit
-registers the fraction, weight and depth of the same sample. From F1 on, every
-unit is a valid-qualified pipeline of fixed latency without back-pressure.
+buffer registers the selected samples into stage F1, and the NCO of every beam
+registers the frequency and phase of the same sample. The rotation unit loads
+its F1 copies of the fraction and weight in every cycle, because ``advance``
+arrives late, and uses only the values loaded in the cycle that advanced the
+beat. From F1 on, every unit is a valid-qualified pipeline of fixed latency
+without back-pressure.
 
 A drop token is one F0 beat with the start, last and token markers set and no
 data. The delay buffer and the aperture engine are ready for it at once, and
@@ -114,9 +123,11 @@ below. The shares overlap, so the switch costs the largest of them.
        last beat when its samples are already in the ring (section 3.5 of
        the datapath).
    * - Aperture engine
-     - Zones 0 and 1 are ready at most 16 cycles after ``o_setup_done``, with
-       the channels broadcast in channel order (section 5.6 of the
-       datapath).
+     - Zones 0 and 1 are ready at most 16 cycles after its
+       ``i_setup_done`` when that follows the last channel at once, with the
+       channels broadcast in channel order (section 5.6 of the datapath).
+       The delay engine sends ``o_setup_done`` 20 cycles after the last
+       channel, so with the front idle the zones are ready before it.
 
 ``mbf_top`` asserts the bound of 16 cycles on every switch.
 
@@ -191,19 +202,36 @@ descriptor is the BUSY descriptor, and the DMA needs no change for it: its
 count reaches the status of the token's tag through the sequencer's line
 event, one event for the run so far and one for each later reject.
 
+The sequencer raises ``o_trigger_waiting`` while the intake holds a trigger,
+from its count register alone. The register file refuses a write of WALK_POS
+or FRAME_LEN when the flag is high in the write's setup cycle (interface
+specification, case E3), so the refusal rests on registered state. The
+assertion ``a_walk_write_idle`` of ``mbf_regs`` checks that no walk setting
+is written after a setup cycle with the flag high.
+
+Assertions at the end of ``mbf_seq`` check the intake. It never holds more
+than 20 entries, a decision is made only while a trigger waits, the read and
+write pointers agree with the count and never reach the unused codes of
+their width, triggers are decided in arrival order, and a trigger that finds
+the intake full is counted behind the newest entry.
+
 2.5 Back-end latency
 --------------------
 
 The latencies below are fixed. The tap path is delayed by the sum of the
-back-end latencies, so a tap line cannot overtake the beam line ahead of it.
-The tap delay is 47 cycles with compounding and 43 without.
+rotation, summation, beam filter and compounding latencies, so a tap line
+cannot overtake the beam line ahead of it. The tap delay is 47 cycles with
+compounding and 43 without.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - Stage
      - Latency, cycles
      - Package constant
+   * - Delay buffer, F0 to F1
+     - 1
+     - None
    * - Rotation, F1 to products
      - 17
      - ``ROT_LATENCY``
@@ -216,6 +244,15 @@ The tap delay is 47 cycles with compounding and 43 without.
    * - Compounding accumulator
      - 4
      - ``COMP_LATENCY``
+   * - DMA input to the words leaving the packer
+     - 2
+     - None
+
+A sample taken at F0 therefore leaves the packer in a word 50 cycles later
+with compounding and 46 cycles later without. The rotation latency is the
+input register F2, the register of the weighted sample and angle (C1) and the
+``CORDIC_LATENCY`` (15) stages of the rotation and rounding (section 6.2 of the
+datapath).
 
 3. Channel conditioning
 =======================
@@ -249,9 +286,13 @@ o_gap_count         Number of gaps since reset, 8 bits. A gap is a run of one
 ``o_index`` equal to ``o_sample_count`` of the input cycle and
 ``o_samples[c]`` in channel order. Consecutive output samples therefore carry
 consecutive indices. The sequencer stamps a trigger with ``o_sample_count``
-and ``o_gap_count`` of the trigger's own cycle, so the depth of the pipeline
-never moves a sample's index against a timestamp and shows only as latency
-at the ports of the block. ``i_hp_bypass``, ``i_hp_shift``, ``i_lane_map``
+of the trigger's own cycle, so the depth of the pipeline never moves a
+sample's index against a timestamp and shows only as latency at the ports of
+the block. It takes ``o_gap_count`` of the last cycle with ``i_adc_valid``
+high up to the trigger's own cycle, so a gap that holds the trigger counts
+against its line wherever the trigger falls in it. Before the first valid
+sample after reset it takes 255, one below the count that those low cycles
+leave, because they are no gap. ``i_hp_bypass``, ``i_hp_shift``, ``i_lane_map``
 and ``i_dead_channels`` are static and may change only while the block is
 disabled. They are registered in the unit before use, and a change while
 samples flow takes effect from stage 2, 3 or 4 of the pipeline on the sample
@@ -270,7 +311,7 @@ of a tap channel on a tap line) has its sample outside the ring or not yet
 loaded. It does not depend on ``i_advance``. Once the word holding the last
 needed sample is complete at the input, ``o_ready`` rises within 24 cycles,
 except during a line switch, which costs the front at most 10 cycles (section
-5 of the datapath).
+3.5 of the datapath).
 
 The pointers of all four beams set the window base of a channel, also those
 of beams that the line does not use. The delay engine must keep the pointers
@@ -288,9 +329,9 @@ Beat                   F1 output
 Beam line beat         ``o_valid`` high, ``o_marker``, ``o_sample`` for all
                        256 pairs
 Tap line beat          ``o_tap_valid`` high, ``o_tap_marker``,
-                       ``o_tap_samples``; ``o_valid`` low
+                       ``o_tap_samples``, with ``o_valid`` low
 Token beat             ``o_valid`` high with the token marker, whatever
-                       ``i_line_tap`` says; ``o_sample`` undefined
+                       ``i_line_tap`` says, with ``o_sample`` undefined
 =====================  ====================================================
 
 ``o_valid`` and ``o_tap_valid`` are single-cycle pulses and never high
@@ -308,7 +349,7 @@ line that needs older samples is dropped with DROP_OVERRUN.
 
 The buffer sends at most one ``line_event_t`` per line, four cycles after
 the line's last beat is taken, with cause DROP_OVERRUN, DROP_WINDOW, DROP_ADC
-or DROP_NONE and the line's overrange count (section 6 of the datapath). A
+or DROP_NONE and the line's overrange count (section 3.6 of the datapath). A
 line without a cause and without overrange samples sends none. The rules
 that an overrun, window error or ADC drop follow are listed below.
 
@@ -321,6 +362,8 @@ DROP_OVERRUN    A needed sample was read after the ring had moved more than
                 less at the beat, when no reset came in between.
 DROP_WINDOW     A needed pair's pointer is more than 15 above the channel's
                 window base. The sample is taken at base + 15, never wrapped.
+                Until that sample is loaded, the pair raises no OVERRUN and
+                adds nothing to the overrange count.
 DROP_ADC        ``i_gap_count`` at the line's last beat differs from
                 ``i_line_gaps``.
 ==============  ==============================================================
@@ -346,15 +389,16 @@ The broadcast of a line happens in the order below.
 ========================  =============================================================
 Signal                    Behavior
 ========================  =============================================================
-o_setup_entry_valid       One cycle after the last line-table word, with o_setup_tag,
-                          o_setup_banks and o_setup_entry. o_cfg_we pulses in the same
-                          cycle with o_cfg_tag and o_cfg.
-o_setup_origin            Valid when o_setup_done pulses, and held until the next
-                          o_setup_entry_valid.
+o_setup_entry_valid       Two cycles after the last line-table word arrives, behind
+                          the decode register, with o_setup_tag, o_setup_banks and
+                          o_setup_entry. o_cfg_we pulses in the same cycle with
+                          o_cfg_tag and o_cfg.
+o_setup_origin            Valid from 13 cycles after o_setup_entry_valid, ahead of the
+                          first channel, and held until the next o_setup_entry_valid.
 o_setup_elem_valid        64 pulses, one per channel, in channel order 0 to 63, with
                           o_setup_channel, o_setup_elem and o_setup_pos.
-o_setup_done              One pulse after the last channel. o_next_valid rises in the
-                          next cycle.
+o_setup_done              One pulse, 20 cycles after the last channel. o_next_valid
+                          rises in the same cycle.
 ========================  =============================================================
 
 o_setup_entry, o_setup_tag and o_setup_banks hold from o_setup_entry_valid
@@ -394,16 +438,30 @@ is not active.
 5.5 Setup time
 --------------
 
-Setup is done (o_setup_done) at most 128 cycles after its request is taken,
-not counting the cycles in which o_lt_req or o_geo_req is high without its
-grant. With every read granted at once it takes 126 cycles (section 4.7 of the
-datapath). An assertion checks the bound on every setup.
+With every read granted in its request cycle, which the register file does
+for the delay engine's reads, o_setup_done pulses 126 cycles after the request
+is taken (section 4.7 of the datapath). Each cycle in which o_lt_req or
+o_geo_req waits for its grant adds one cycle. An assertion checks on every
+setup that o_setup_done comes within 128 cycles, counting every cycle.
 
 5.6 Geometry scale
 ------------------
 
 i_geo_scale is taken through a register, so a scale must be stable from one
 cycle before the constants of a line are computed until o_setup_done.
+
+5.7 Aperture check
+------------------
+
+The aperture start of word 1 is compared with 128 in the decode cycle of a
+setup, on the registered line-table words. A line with a larger start ends
+its setup there. It makes no setup broadcast, no o_cfg write and no geometry
+read, and o_setup_done does not pulse. In the next cycle o_setup_event
+carries DROP_CONFIG with the line's tag, and the shadow line becomes a token,
+so the line leaves as one token beat, as a token request does. The sequencer
+has decided it as a line, so it holds a tag, a group place and its early
+flag. The setup-time assertion of section 5.5 counts such a setup up to the
+drop.
 
 6. Compounding accumulator
 ==========================
@@ -460,8 +518,9 @@ writes COMPOUND for any dropped line or token whose context holds a place.
 ----------------------------
 
 A COMPOUND event leaves on ``o_event`` in the cycle after the decision. With
-no other event queued, it leads the inserted token on ``o_valid`` by two cycles
-and the last beat of a dropped last member by at least three cycles. The inserted token has a line context whose cause is
-``DROP_NONE``, so its descriptor must take the cause from the line status.
-Events that meet in one cycle are queued (up to four) and leave one per cycle.
-At most one tag is released per cycle.
+no other event queued, it leads the inserted token on ``o_valid`` by two
+cycles and the last beat of a dropped last member by at least three cycles.
+The inserted token has a line context whose cause is ``DROP_NONE``, so its
+descriptor must take the cause from the line status. Events that meet in one
+cycle are queued (up to four) and leave one per cycle. At most one tag is
+released per cycle.
