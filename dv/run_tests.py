@@ -9,16 +9,19 @@ environment, so this file stays free of tool names.
 """
 
 import argparse
-import concurrent.futures
+import hashlib
 import os
 import re
 import shlex
 import subprocess
-import hashlib
 import sys
 import time
 
+from jobserver import JobSlots
+
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TIMES = os.path.join(ROOT, "dv", "tests.times")
+VL_BUILD_JOBS = 4
 TOP_TESTBENCH = "mbf_tb_top"
 TOP_DUT = "mbf_top"
 MODULE_RE = re.compile(r"^\s*module\s+(\w+)", re.M)
@@ -140,15 +143,27 @@ def build_dir(test, args, build):
     return os.path.join(build, "vl", f"{test['top']}_{build_key(test, args)}")
 
 
+def build_log(test, args, build):
+    return os.path.join(build, "vl", f"{test['top']}_{build_key(test, args)}.build.log")
+
+
+def build_passed(test, args, build):
+    """A build phase that ended well leaves its marker beside the model."""
+    return os.path.exists(os.path.join(build_dir(test, args, build), "built"))
+
+
 def build_verilator(test, args, build):
     """One Verilator build, shared by every test with the same key."""
     key = build_key(test, args)
     mdir = build_dir(test, args, build)
-    log = os.path.join(build, "vl", f"{test['top']}_{key}.build.log")
+    log = build_log(test, args, build)
+    marker = os.path.join(mdir, "built")
     os.makedirs(mdir, exist_ok=True)
+    if os.path.exists(marker):
+        os.remove(marker)
     open(log, "w").close()
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-           "-Wno-style", "--timescale", "1ns/1ps", "-j", "4", "--output-split", "20000",
+           "-Wno-style", "--timescale", "1ns/1ps", "-j", str(VL_BUILD_JOBS), "--output-split", "20000",
            "--output-split-cfuncs", "2000", "--top-module", test["top"],
            "-f", test["filelist"], "-Mdir", mdir, "-o", "sim",
            "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"] + test["params"]
@@ -159,6 +174,9 @@ def build_verilator(test, args, build):
     BUILD_STARTED[key] = time.time()
     rc, _, secs = run(cmd, log, args.timeout)
     BUILD_RESULTS[key] = rc
+    if rc == 0:
+        with open(marker, "w") as handle:
+            handle.write(f"{BUILD_STARTED[key]}\n")
     return rc == 0, secs, log
 
 
@@ -194,15 +212,41 @@ def run_verilator(test, args, build):
     return passed, secs, log
 
 
+def read_times(path):
+    """Seconds of each run in an earlier make test, so the longest start first."""
+    times = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                words = line.split("#", 1)[0].split()
+                if len(words) == 3:
+                    times[(words[0], words[1])] = float(words[2])
+    return times
+
+
+def write_times(path, results):
+    with open(path, "w") as handle:
+        handle.write("# Seconds of each run of make test, written by dv/run_tests.py --write-times.\n"
+                     "# The runner starts the longest runs first. A run missing here counts as 60 s.\n")
+        for (name, kind), secs in sorted(results.items()):
+            handle.write(f"{name:32s} {kind:3s} {secs:8.1f}\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
     parser.add_argument("--sim", default=os.environ.get("SIM_CMD", ""))
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "test"))
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
+                        help="most jobs at once; under make -j the slots come from make")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", default="")
+    parser.add_argument("--phase", choices=("all", "build", "run"), default="all",
+                        help="build: only the Verilator builds; run: the runs, on the builds "
+                             "of an earlier build phase")
+    parser.add_argument("--write-times", action="store_true",
+                        help=f"write the seconds of each run to {os.path.relpath(TIMES, ROOT)}")
     parser.add_argument("--coverage", action="store_true",
                         help="instrument the Verilator runs, each writing cov/<test>.dat; "
                              "without a simulator command only the Verilator runs are made")
@@ -213,14 +257,16 @@ def main():
     parser.add_argument("--from-x", action="store_true",
                         help="start from unknown values instead of random state")
     args = parser.parse_args()
-    if not args.sim and not args.coverage:
+    if args.phase != "build" and not args.sim and not args.coverage:
         sys.exit("run_tests: no simulator command (SIM_CMD); see tools/README.rst")
-    if args.sim and not args.from_x and not (args.random_seed and args.random_module):
+    if args.phase != "build" and args.sim and not args.from_x and \
+            not (args.random_seed and args.random_module):
         sys.exit("run_tests: no random start state (SIM_RANDOM_SEED and SIM_RANDOM_MODULE); "
                  "see tools/README.rst, or give --from-x")
     print(f"run_tests: seed {args.seed}, start state "
-          f"{'unknown (--from-x)' if args.from_x else 'random'}", flush=True)
+          f"{'unknown (--from-x)' if args.from_x else 'random'}, phase {args.phase}", flush=True)
     os.makedirs(os.path.join(args.build, "cov"), exist_ok=True)
+    os.makedirs(os.path.join(args.build, "vl"), exist_ok=True)
 
     jobs = []
     for test in parse_list(args.list):
@@ -235,41 +281,79 @@ def main():
                 continue
             jobs.append((test, kind))
 
+    global VL_BUILD_JOBS
+    VL_BUILD_JOBS = min(VL_BUILD_JOBS, max(1, args.jobs))
+    slots = JobSlots(args.jobs)
     results = []
+    times = read_times(TIMES)
+    failed_builds = 0
 
     def report(test, kind, outcome):
         passed, secs, log = outcome
         state = "PASS" if passed else ("KNOWN-FAIL" if test["known"] else "FAIL")
         print(f"{state:10s} {test['name']:28s} {kind:3s} {secs:7.1f}s  {os.path.relpath(log, ROOT)}",
               flush=True)
-        results.append((test, kind, passed))
+        results.append((test, kind, passed, secs))
 
-    # Simulator runs and Verilator builds first, then the Verilator runs
+    # Verilator builds, one for every file list, top and parameters
     builds = {}
     for test, kind in jobs:
         if kind == "vl":
             builds.setdefault(build_key(test, args), test)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        for test in builds.values():
-            futures[pool.submit(build_verilator, test, args, args.build)] = None
-        for test, kind in jobs:
-            if kind == "sim":
-                futures[pool.submit(run_sim, test, args, args.build)] = (test, kind)
-        for future in concurrent.futures.as_completed(futures):
-            if futures[future] is not None:
-                report(*futures[future], future.result())
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        for test, kind in jobs:
-            if kind == "vl":
-                futures[pool.submit(run_verilator, test, args, args.build)] = (test, kind)
-        for future in concurrent.futures.as_completed(futures):
-            report(*futures[future], future.result())
 
-    passed = sum(1 for _, _, p in results if p)
-    failed = sum(1 for t, _, p in results if not p and not t["known"])
-    known = sum(1 for t, _, p in results if not p and t["known"])
+    def work(job):
+        test, kind = job
+        if kind == "build":
+            return build_verilator(test, args, args.build)
+        if kind == "sim":
+            return run_sim(test, args, args.build)
+        return run_verilator(test, args, args.build)
+
+    def width(job):
+        return VL_BUILD_JOBS if job[1] == "build" else 1
+
+    # The longest runs first. In one call the simulator runs go beside the
+    # builds and the Verilator runs follow them.
+    jobs.sort(key=lambda job: -times.get((job[0]["name"], job[1]), 60.0))
+    if args.phase == "run":
+        for key, test in builds.items():
+            BUILD_RESULTS[key] = 0 if build_passed(test, args, args.build) else 1
+            if BUILD_RESULTS[key] == 0:
+                with open(os.path.join(build_dir(test, args, args.build), "built")) as handle:
+                    BUILD_STARTED[key] = float(handle.read())
+        waves = [jobs]
+    else:
+        build_jobs = sorted(((test, "build") for test in builds.values()),
+                            key=lambda job: job[0]["top"] != TOP_TESTBENCH)
+        if args.phase == "build":
+            waves = [build_jobs]
+        else:
+            waves = [build_jobs + [j for j in jobs if j[1] == "sim"],
+                     [j for j in jobs if j[1] == "vl"]]
+
+    for wave in waves:
+        for (test, kind), outcome in slots.run(work, wave, width=width):
+            if kind != "build":
+                report(test, kind, outcome)
+                continue
+            passed, secs, log = outcome
+            print(f"{'BUILT' if passed else 'FAIL':10s} {test['top']:28s} vl  {secs:7.1f}s  "
+                  f"{os.path.relpath(log, ROOT)}", flush=True)
+            failed_builds += 0 if passed else 1
+
+    if args.phase == "build":
+        if not builds:
+            print("run_tests: no Verilator build selected")
+            return 1
+        print(f"{len(builds) - failed_builds} built, {failed_builds} failed")
+        return 1 if failed_builds else 0
+
+    if args.write_times:
+        write_times(TIMES, {(t["name"], k): secs for t, k, _, secs in results})
+
+    passed = sum(1 for _, _, p, _ in results if p)
+    failed = sum(1 for t, _, p, _ in results if not p and not t["known"])
+    known = sum(1 for t, _, p, _ in results if not p and t["known"])
     if known:
         print(f"known issues: {known} run(s) failing as listed in the README")
     if not results:
