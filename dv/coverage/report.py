@@ -5,7 +5,6 @@
 
 import argparse
 import collections
-import concurrent.futures
 import fnmatch
 import glob
 import os
@@ -14,6 +13,10 @@ import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from jobserver import JobSlots  # noqa: E402
+
+DESIGN_BUILD_JOBS = 2
 RTL_GLOB = "rtl/*.sv"
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 DESIGNS = {
@@ -149,14 +152,29 @@ def listed_sources(file_list):
     return found
 
 
+def design_fresh(dat, file_lists):
+    """A database written after every source of its build can be used again."""
+    if not os.path.exists(dat):
+        return False
+    sources = set()
+    for file_list in file_lists + [MODEL_LIST]:
+        sources |= listed_sources(file_list)
+    newest = max(os.path.getmtime(os.path.join(ROOT, source)) for source in sources)
+    return os.path.getmtime(dat) > newest
+
+
 def design_points(name, file_lists, out_dir):
     """Elaborate one shipped build with no stimulus, so untested code still counts."""
     mdir = os.path.join(out_dir, "design", name)
     dat = os.path.join(mdir, "design.dat")
     log = os.path.join(mdir, "build.log")
+    if design_fresh(dat, file_lists):
+        return dat
     os.makedirs(mdir, exist_ok=True)
+    if os.path.exists(dat):
+        os.remove(dat)
     cmd = ["verilator", "--binary", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-           "--timescale", "1ns/1ps", "-j", "2", "--coverage-line", "--coverage-user",
+           "--timescale", "1ns/1ps", "-j", str(DESIGN_BUILD_JOBS), "--coverage-line", "--coverage-user",
            "--top-module", DESIGN_TOP, "-f", MODEL_LIST, "-Mdir", mdir, "-o", "sim",
            "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
     for file_list in file_lists:
@@ -219,7 +237,7 @@ def class_lines(kind, text):
 
 
 def read_exclusions(path, sources):
-    """Each rule: file pattern, where (line, range, /regex/ or class:NAME), reason."""
+    """Each rule: file pattern, where (/regex/, /from/../to/ or class:NAME), reason."""
     rules = []
     with open(path) as handle:
         for number, row in enumerate(handle, 1):
@@ -238,15 +256,25 @@ def read_exclusions(path, sources):
             if not fnmatch.fnmatch(source, rule["files"]):
                 continue
             place = rule["place"]
+            span = re.fullmatch(r"/(.+)/\.\./(.+)/", place)
             if place.startswith("class:"):
                 lines = class_lines(place[6:], text)
+            elif span:
+                # The first line matching the second pattern at or after each
+                # line matching the first
+                first, then = re.compile(span.group(1)), re.compile(span.group(2))
+                lines = set()
+                for start, line in enumerate(text, 1):
+                    if first.search(line):
+                        found = next((n for n in range(start, len(text) + 1)
+                                      if then.search(text[n - 1])), None)
+                        lines |= set() if found is None else {found}
             elif place.startswith("/") and place.endswith("/") and len(place) > 2:
                 pattern = re.compile(place[1:-1])
                 lines = {n for n, line in enumerate(text, 1) if pattern.search(line)}
-            elif re.fullmatch(r"\d+(-\d+)?", place):
-                lines = parse_lines(place)
             else:
-                sys.exit(f"{rule['where']}: place '{place}' is no line, range, /regex/ or class:")
+                sys.exit(f"{rule['where']}: place '{place}' is no /regex/, /from/../to/ or "
+                         "class:NAME (line numbers are refused, because they move with edits)")
             for line in lines:
                 excluded[source].setdefault(line, rule)
     return rules, excluded
@@ -283,9 +311,31 @@ def main():
     parser.add_argument("--branch-goal", type=float, default=90.0)
     parser.add_argument("--no-design", action="store_true",
                         help="count only code that the tests built")
+    parser.add_argument("--design-only", action="store_true",
+                        help="only build and run the shipped builds at zero count, for a "
+                             "later report")
+    parser.add_argument("--jobs", type=int, default=2 * DESIGN_BUILD_JOBS,
+                        help="most jobs at once; under make -j the slots come from make")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     failures = []
+
+    # Shipped builds at zero count
+    designs = {}
+    if not args.no_design:
+        slots = JobSlots(args.jobs)
+        for name, dat in slots.run(lambda n: design_points(n, DESIGNS[n], args.out),
+                                   list(DESIGNS), width=lambda n: DESIGN_BUILD_JOBS):
+            designs[name] = dat
+            if dat is None:
+                failures.append(f"design build '{name}' did not elaborate, see "
+                                f"{os.path.relpath(os.path.join(args.out, 'design', name), ROOT)}")
+    if args.design_only:
+        for failure in failures:
+            print(f"FAIL {failure}")
+        print(f"{sum(dat is not None for dat in designs.values())} design builds ready, "
+              f"{len(failures)} failed")
+        return 1 if failures else 0
 
     # Test databases
     dat_files = sorted(glob.glob(os.path.join(args.cov_dir, "*.dat")))
@@ -313,21 +363,12 @@ def main():
                 failures.append(f"{source} changed after {os.path.relpath(path, ROOT)} "
                                 "was written, so rerun the tests")
 
-    # Shipped builds at zero count
     elaborated = set()
-    if not args.no_design:
-        with concurrent.futures.ThreadPoolExecutor(max_workers=len(DESIGNS)) as pool:
-            builds = {name: pool.submit(design_points, name, file_lists, args.out)
-                      for name, file_lists in DESIGNS.items()}
-        for name, build in builds.items():
-            dat = build.result()
-            if dat is None:
-                failures.append(f"design build '{name}' did not elaborate, see "
-                                f"{os.path.relpath(os.path.join(args.out, 'design', name), ROOT)}")
-            else:
-                read_dat(dat, counts, zero=True)
-                for file_list in DESIGNS[name]:
-                    elaborated |= listed_sources(file_list)
+    for name, dat in designs.items():
+        if dat is not None:
+            read_dat(dat, counts, zero=True)
+            for file_list in DESIGNS[name]:
+                elaborated |= listed_sources(file_list)
 
     # RTL sources
     sources = {}
