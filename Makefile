@@ -32,11 +32,20 @@ LIST_min     = $(RTL_MIN)
 VERILATOR_LINT = verilator --lint-only -Wall --timescale 1ns/1ps lint/verilator.vlt
 SLANG_LINT     = slang --quiet --timescale 1ns/1ps -Wextra -Werror -f lint/slang.f
 
-.PHONY: all ci lint test elab test-python scenes accuracy throughput latency image coverage formal mutants synth synth-min synth-unit synth-crossings pnr pnr-unit pnr-steps equiv gate gate-build gate-replay tool-versions clean
+.PHONY: all ci ci-jobs ci-coverage lint test test-jobs test-build test-run elab test-python scenes accuracy throughput latency image coverage coverage-design formal mutants synth synth-min synth-unit synth-crossings pnr pnr-unit pnr-steps equiv gate gate-build gate-replay tool-versions clean
 
 all: ci
 
-ci: lint test elab coverage formal mutants
+# A target named on the command line without -j runs its parts JOBS at a time.
+# Inside such a run every part, and every Python runner through '+', takes
+# its slots from the one jobserver, so the whole run keeps to JOBS jobs.
+PARALLEL = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+
+ci:
+	+@$(MAKE) --no-print-directory -k $(PARALLEL) ci-jobs
+
+# The longest parts are named first, so they start first
+ci-jobs: test-build mutants formal coverage-design scenes lint elab test-python test-run ci-coverage
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -50,10 +59,19 @@ lint-%:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-test: test-python
-	$(MAKE) -j$(JOBS) scenes
+test:
+	+@$(MAKE) --no-print-directory $(PARALLEL) test-jobs
+
+test-jobs: test-build test-python scenes test-run
+
+# Verilator builds, beside the scene generation
+test-build:
+	+$(RUN_TESTS) --build $(BUILD)/test --phase build \
+	  --seed $(SEED) --jobs $(JOBS) --timeout 1800 --coverage
+
+test-run: test-build test-python scenes
 	rm -rf $(BUILD)/test/cov
-	$(RUN_TESTS) --build $(BUILD)/test \
+	+$(RUN_TESTS) --build $(BUILD)/test --phase run \
 	  --seed $(SEED) --jobs $(JOBS) --timeout 1800 --coverage
 
 test-python:
@@ -161,6 +179,14 @@ image-%:
 coverage:
 	$(PYTHON) dv/coverage/report.py --cov-dir $(BUILD)/test/cov --out $(BUILD)/coverage
 
+# The shipped builds at zero count, so untested code still counts; built
+# beside the tests
+coverage-design:
+	$(PYTHON) dv/coverage/report.py --design-only --out $(BUILD)/coverage
+
+ci-coverage: test-run coverage-design
+	$(PYTHON) dv/coverage/report.py --cov-dir $(BUILD)/test/cov --out $(BUILD)/coverage
+
 # ----------------------------------------------------------------------------
 # Formal proofs
 # ----------------------------------------------------------------------------
@@ -170,13 +196,13 @@ formal: $(addprefix formal-,$(FORMAL_JOBS))
 
 formal-%:
 	@mkdir -p $(BUILD)/formal
-	cd dv/formal/$* && TMPDIR=/tmp sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby
+	+cd dv/formal/$* && TMPDIR=/tmp sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults applied to copies of the RTL
 # ----------------------------------------------------------------------------
 mutants:
-	SIM_CMD="$(SIM_CMD)" SIM_ELAB_CMD="$(SIM_ELAB_CMD)" MUTANT_EQUIV_CMD="$(MUTANT_EQUIV_CMD)" \
+	+SIM_CMD="$(SIM_CMD)" SIM_ELAB_CMD="$(SIM_ELAB_CMD)" MUTANT_EQUIV_CMD="$(MUTANT_EQUIV_CMD)" \
 	  TMPDIR=/tmp $(PYTHON) dv/mutants/run_mutants.py \
 	  --ci --build $(BUILD)/mutants --seed $(SEED) --jobs $(JOBS)
 
