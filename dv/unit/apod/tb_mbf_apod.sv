@@ -2,6 +2,8 @@
 // tb_mbf_apod.sv : aperture and apodization engine unit test
 // ============================================================================
 
+// Coverage is counted on the RTL only
+/*verilator coverage_off*/
 module tb_mbf_apod;
   import mbf_pkg::*;
 
@@ -599,3 +601,4 @@ module tb_mbf_apod;
   end
 
 endmodule
+/*verilator coverage_on*/

@@ -2,6 +2,8 @@
 // tb_bfilt.sv : beam filter unit testbench
 // ============================================================================
 
+// Coverage is counted on the RTL only
+/*verilator coverage_off*/
 module tb_bfilt;
   import mbf_pkg::*;
 
@@ -557,3 +559,4 @@ module tb_bfilt;
   end
 
 endmodule
+/*verilator coverage_on*/

@@ -2,6 +2,8 @@
 // tb_comp.sv : compounding accumulator unit testbench
 // ============================================================================
 
+// Coverage is counted on the RTL only
+/*verilator coverage_off*/
 module tb_comp;
   import mbf_pkg::*;
 
@@ -797,3 +799,4 @@ module tb_comp;
   end
 
 endmodule
+/*verilator coverage_on*/

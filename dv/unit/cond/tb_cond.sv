@@ -2,6 +2,8 @@
 // tb_cond.sv : channel conditioning unit test against a reference model
 // ============================================================================
 
+// Coverage is counted on the RTL only
+/*verilator coverage_off*/
 module tb_cond;
   import mbf_pkg::*;
 
@@ -311,3 +313,4 @@ module tb_cond;
   end
 
 endmodule
+/*verilator coverage_on*/

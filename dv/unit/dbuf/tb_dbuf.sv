@@ -2,6 +2,8 @@
 // tb_dbuf.sv : delay buffer unit test against a sample-level model
 // ============================================================================
 
+// Coverage is counted on the RTL only
+/*verilator coverage_off*/
 module tb_dbuf;
   import mbf_pkg::*;
 
@@ -1068,3 +1070,4 @@ module tb_dbuf;
   end
 
 endmodule
+/*verilator coverage_on*/

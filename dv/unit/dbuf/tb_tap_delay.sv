@@ -2,6 +2,8 @@
 // tb_tap_delay.sv : tap delay line in flops and in RAM
 // ============================================================================
 
+// Coverage is counted on the RTL only
+/*verilator coverage_off*/
 module tb_tap_delay;
   import mbf_pkg::*;
 
@@ -154,3 +156,4 @@ module tb_tap_delay;
   end
 
 endmodule
+/*verilator coverage_on*/

@@ -2,6 +2,8 @@
 // tb_delay.sv : delay engine against the exact double-precision delay
 // ============================================================================
 
+// Coverage is counted on the RTL only
+/*verilator coverage_off*/
 module tb_delay #(
     parameter bit HAS_WAVE_TX = 1'b1
 );
@@ -986,3 +988,4 @@ module tb_delay #(
   end
 
 endmodule
+/*verilator coverage_on*/

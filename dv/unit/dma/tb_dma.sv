@@ -4,6 +4,8 @@
 
 `timescale 1ns / 1ps
 
+// Coverage is counted on the RTL only
+/*verilator coverage_off*/
 module tb_dma;
 
   import mbf_pkg::*;
@@ -1357,3 +1359,4 @@ module tb_dma;
   end
 
 endmodule
+/*verilator coverage_on*/

@@ -2,6 +2,8 @@
 // tb_front.sv : applied delay of the front against the exact delay
 // ============================================================================
 
+// Coverage is counted on the RTL only
+/*verilator coverage_off*/
 module tb_front #(
     parameter bit HAS_WAVE_TX = 1'b1
 );
@@ -723,3 +725,4 @@ module tb_front #(
   end
 
 endmodule
+/*verilator coverage_on*/

@@ -2,6 +2,8 @@
 // tb_ram.sv : RAM wrapper checks against the macro datasheet behavior
 // ============================================================================
 
+// Coverage is counted on the RTL only
+/*verilator coverage_off*/
 module tb_ram;
 
   localparam int CYCLE_LIMIT = 200000;
@@ -172,3 +174,4 @@ module tb_ram;
   end
 
 endmodule
+/*verilator coverage_on*/

@@ -2,6 +2,8 @@
 // tb_ram_sp_check.sv : random check of one single-port RAM wrapper
 // ============================================================================
 
+// Coverage is counted on the RTL only
+/*verilator coverage_off*/
 module tb_ram_sp_check #(
     parameter int DEPTH = 512,
     parameter int WIDTH = 64,
@@ -96,3 +98,4 @@ module tb_ram_sp_check #(
   end
 
 endmodule
+/*verilator coverage_on*/

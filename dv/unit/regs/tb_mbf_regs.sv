@@ -4,6 +4,8 @@
 
 `timescale 1ns / 1ps
 
+// Coverage is counted on the RTL only
+/*verilator coverage_off*/
 module tb_mbf_regs;
   import mbf_pkg::*;
 
@@ -1858,3 +1860,4 @@ module tb_mbf_regs;
   endtask
 
 endmodule
+/*verilator coverage_on*/

@@ -2,6 +2,8 @@
 // tb_mbf_rot.sv : phase-rotation weighting unit test
 // ============================================================================
 
+// Coverage is counted on the RTL only
+/*verilator coverage_off*/
 module tb_mbf_rot;
   import mbf_pkg::*;
 
@@ -397,3 +399,4 @@ module tb_mbf_rot;
   end
 
 endmodule
+/*verilator coverage_on*/

@@ -4,6 +4,8 @@
 
 `timescale 1ns / 1ps
 
+// Coverage is counted on the RTL only
+/*verilator coverage_off*/
 module tb_mbf_lctx;
   import mbf_pkg::*;
 
@@ -347,3 +349,4 @@ module tb_mbf_lctx;
   end
 
 endmodule
+/*verilator coverage_on*/

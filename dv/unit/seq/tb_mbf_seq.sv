@@ -4,6 +4,8 @@
 
 `timescale 1ns / 1ps
 
+// Coverage is counted on the RTL only
+/*verilator coverage_off*/
 module tb_mbf_seq #(
     parameter bit HAS_OPTIONS = 1'b1
 );
@@ -1822,3 +1824,4 @@ module tb_mbf_seq #(
   endtask
 
 endmodule
+/*verilator coverage_on*/

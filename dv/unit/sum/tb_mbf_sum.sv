@@ -2,6 +2,8 @@
 // tb_mbf_sum.sv : beam summation tree unit test
 // ============================================================================
 
+// Coverage is counted on the RTL only
+/*verilator coverage_off*/
 module tb_mbf_sum;
   import mbf_pkg::*;
 
@@ -150,3 +152,4 @@ module tb_mbf_sum;
   end
 
 endmodule
+/*verilator coverage_on*/
