@@ -3,7 +3,7 @@
 # ============================================================================
 
 import math
-from dataclasses import dataclass, field
+from dataclasses import astuple, dataclass, field
 
 import numpy as np
 
@@ -48,6 +48,11 @@ CAUSE_CODES    = {DROP_NONE: 0, DROP_SEQUENCE: 1, DROP_BUSY: 2, DROP_CONFIG: 3, 
                   DROP_WINDOW: 5, DROP_DELAY: 6, DROP_ADC: 7, DROP_OVERFLOW: 8, DROP_AXI: 9,
                   DROP_COMPOUND: 10}
 TX_MODELS      = ("focused", "plane", "diverging", "reserved")
+DELAY_BLOCK    = 2048         # samples of the delay engine worked at once
+DELAY_CACHE_LINES   = 8       # delay engine results kept for repeated lines
+DELAY_CACHE_SAMPLES = 8192    # longest line whose result is kept
+
+_delay_cache = {}
 
 
 def rnd(value, shift):
@@ -132,12 +137,17 @@ def condition(codes, overrange, hp_shift, bypass=False, dead=None, lane_map=None
     x = codes[lane_map]
     flags = overrange[lane_map].copy()
     state = np.zeros(CHANNELS, dtype=np.int64) if mean is None else np.array(mean, dtype=np.int64)
-    values = np.empty_like(x)
 
-    for i in range(x.shape[1]):
-        sample = x[:, i]
-        values[:, i] = (sample * (1 << 16) - state + (1 << 15)) >> 16
-        state = state - (state >> hp_shift) + sample * (1 << (16 - hp_shift))
+    # Mean ahead of every sample, one sample at a time in place
+    step = x.T * (1 << (16 - hp_shift))
+    ahead = np.empty(step.shape, dtype=np.int64)
+    decay = np.empty_like(state)
+    for i in range(step.shape[0]):
+        ahead[i] = state
+        np.right_shift(state, hp_shift, out=decay)
+        state -= decay
+        state += step[i]
+    values = (x * (1 << 16) - ahead.T + (1 << 15)) >> 16
 
     if bypass:
         values = x.copy()
@@ -196,6 +206,35 @@ def delay_engine(entry, tables, has_wave_tx=True):
         ptr = np.broadcast_to(ptr[:, None, None], (count, CHANNELS, BEAMS)).copy()
         return ptr, np.zeros_like(ptr)
 
+    key = _delay_key(entry, tables, has_wave_tx)
+    if key in _delay_cache:
+        ptr, frac = _delay_cache[key]
+        return ptr.copy(), frac.copy()
+    ptr, frac = _delay_arrays(entry, tables, has_wave_tx, count)
+    if key is not None and count <= DELAY_CACHE_SAMPLES:
+        _delay_cache[key] = (ptr.copy(), frac.copy())
+        while len(_delay_cache) > DELAY_CACHE_LINES:
+            del _delay_cache[next(iter(_delay_cache))]
+    return ptr, frac
+
+
+def _delay_key(entry, tables, has_wave_tx):
+    """Everything the delay engine reads of a line and its tables, or None.
+
+    The entry goes in by its repr so that an int and a float of one value
+    never share a result.
+    """
+    geometry = np.asarray(tables.geometry)
+    try:
+        key = (repr(astuple(entry)), repr(tables.sigma), bool(has_wave_tx), geometry.dtype.str,
+               geometry.shape, geometry.tobytes())
+        hash(key)
+    except TypeError:
+        return None
+    return key
+
+
+def _delay_arrays(entry, tables, has_wave_tx, count):
     model, constants = _beam_constants(entry, tables.sigma, has_wave_tx)
     elements = channel_elements(entry.aperture_start)
     slots = [tuple(tables.geometry[e]) for e in elements] + [tuple(entry.tx_source)]
@@ -209,9 +248,66 @@ def delay_engine(entry, tables, has_wave_tx=True):
             state = _setup_slot(x, z, tables.sigma, beam)
             residual[row, b], first[row, b], distance[row, b] = state
     second = np.array([2 * c["cq"] for c in constants], dtype=np.int64)
-    t = np.array([c["t0"] for c in constants], dtype=np.int64)
+    t0 = np.array([c["t0"] for c in constants], dtype=np.int64)
     tstep = np.array([c["tstep"] for c in constants], dtype=np.int64)
 
+    # Fraction and delay sum, a block of samples at a time
+    t32 = np.empty((count, CHANNELS, BEAMS), dtype=np.int64)
+    for low in range(0, count, DELAY_BLOCK):
+        high = min(low + DELAY_BLOCK, count)
+        state = _recurrence_closed(residual, first, distance, second, low, high)
+        if state is None:
+            return _delay_loop(model, residual, first, distance, second, t0, tstep, count)
+        block_residual, block_distance = state
+        quotient = ((block_residual >> 18) << 10) // ((2 * block_distance + 1) << 6)
+        root = (block_distance << 12) + (quotient << 2)
+        t = t0 + np.arange(low, high, dtype=np.int64)[:, None] * tstep
+        total = root[:, :CHANNELS] + (t >> 20)[:, None, :] + 64
+        if model == "diverging":
+            total += root[:, CHANNELS:]
+        t32[low:high] = total >> 7
+
+    ptr = _track_pointer(np.clip(t32 >> 5, 0, PTR_MAX))
+    return ptr, t32 - 32 * ptr
+
+
+def _isqrt_array(value):
+    """Floor square root of non-negative int64 values below 2^52."""
+    root = np.floor(np.sqrt(value.astype(np.float64))).astype(np.int64)
+    for _ in range(2):
+        root -= root * root > value
+        root += (root + 1) * (root + 1) <= value
+    return root
+
+
+def _recurrence_closed(residual, first, distance, second, low, high):
+    """Residual and distance of samples low to high - 1 in closed form.
+
+    Residual plus distance squared (2^24) is the running sum of first, so the
+    distance is the floor root of that sum while it never steps by more than
+    one a sample. Returns None wherever that fails or the sum could overflow,
+    and the step-by-step recurrence is run instead.
+    """
+    one = 1 << 24
+    k = np.arange(max(low - 1, 0), high, dtype=np.int64)[:, None, None]
+    start = residual + distance * distance * one
+    reach = float(high) * (np.abs(first.astype(np.float64)) + high * float(np.abs(second).max()))
+    if (np.abs(start.astype(np.float64)) + reach).max() >= 2.0 ** 61:
+        return None
+    total = start + k * first + (k * (k - 1) // 2) * second
+    if total.min() < 0:
+        return None
+    root = _isqrt_array(total >> 24)
+    if low == 0 and not np.array_equal(root[0], distance):
+        return None
+    if len(root) > 1 and np.abs(np.diff(root, axis=0)).max() > 1:
+        return None
+    skip = 1 if low > 0 else 0
+    return (total - root * root * one)[skip:], root[skip:]
+
+
+def _delay_loop(model, residual, first, distance, second, t, tstep, count):
+    """Step-by-step form of the delay engine, for a root that steps by more than one."""
     ptr = np.empty((count, CHANNELS, BEAMS), dtype=np.int64)
     frac = np.empty_like(ptr)
     pointer = None
@@ -246,6 +342,22 @@ def delay_engine(entry, tables, has_wave_tx=True):
         t = t + tstep
 
     return ptr, frac
+
+
+def _track_pointer(candidate):
+    """Pointer of every sample, never back and at most one step a sample.
+
+    Where the running maximum of the candidate steps by one at most it is the
+    pointer itself, otherwise the pointer is stepped sample by sample.
+    """
+    pointer = np.maximum.accumulate(candidate, axis=0)
+    if len(pointer) < 2 or np.diff(pointer, axis=0).max() <= 1:
+        return pointer
+    pointer = candidate.copy()
+    for k in range(1, len(candidate)):
+        ahead = pointer[k - 1]
+        pointer[k] = ahead + ((candidate[k] > ahead) & (ahead < PTR_MAX))
+    return pointer
 
 
 # ----------------------------------------------------------------------------
@@ -382,21 +494,65 @@ def nco(profile, start_sample, count):
 # Phase rotation
 # ----------------------------------------------------------------------------
 
+def _cordic(x, y, z):
+    """Fourteen CORDIC stages in place, the direction taken from the sign of z.
+
+    The sign word (0 or -1) negates a step by (step ^ sign) - sign, which
+    keeps every stage to in-place integer operations.
+    """
+    x, y, z = x.copy(), y.copy(), z.copy()
+    top = 8 * x.itemsize - 1
+    sign = np.empty_like(z)
+    x_step = np.empty_like(x)
+    y_step = np.empty_like(y)
+    for i, angle in enumerate(CORDIC_ANGLES):
+        np.right_shift(z, top, out=sign)
+        np.right_shift(x, i, out=x_step)
+        np.right_shift(y, i, out=y_step)
+        np.bitwise_xor(y_step, sign, out=y_step)
+        np.subtract(y_step, sign, out=y_step)
+        np.bitwise_xor(x_step, sign, out=x_step)
+        np.subtract(x_step, sign, out=x_step)
+        x -= y_step
+        y += x_step
+        np.bitwise_xor(sign, angle, out=x_step)
+        np.subtract(x_step, sign, out=x_step)
+        z -= x_step
+    return x, y, z
+
+
 def rotate(sample, weight, frac, omega, theta):
     """CORDIC product of every pair; omega and theta broadcast per beam."""
     s = weight * sample
+    w = s >> 3
+    shape = np.broadcast_shapes(w.shape, frac.shape, np.shape(omega), np.shape(theta))
+    x_out = np.zeros(shape, dtype=np.int64)
+    y_out = np.zeros(shape, dtype=np.int64)
+
+    # A pair of zero input stays zero through every stage, so only the rest is rotated
+    used = np.broadcast_to(w != 0, shape)
+    if not used.any():
+        return x_out, y_out
+    w = np.broadcast_to(w, shape)[used]
+    frac = np.broadcast_to(frac, shape)[used]
+    omega = np.broadcast_to(omega, shape)[used]
+    theta = np.broadcast_to(theta, shape)[used]
+
     m = np.mod(omega * frac, 1 << 29)
     phi = np.mod(m - theta * 32, 1 << 29)
-    w = s >> 3
     quadrant = ((phi >> 27) + ((phi >> 26) & 1)) & 3
     z = signed(phi, 27)
     x = np.select([quadrant == 0, quadrant == 2], [w, -w], 0)
     y = np.select([quadrant == 1, quadrant == 3], [w, -w], 0)
-    for i, angle in enumerate(CORDIC_ANGLES):
-        d = np.where(z >= 0, 1, -1)
-        x, y = x - d * (y >> i), y + d * (x >> i)
-        z = z - d * angle
-    return (x + 16) >> 5, (y + 16) >> 5
+
+    # Narrow words where the inputs leave the gain and the angle sum room in 32 bits
+    if np.abs(w).max() < 1 << 27:
+        x, y, z = x.astype(np.int32), y.astype(np.int32), z.astype(np.int32)
+    x, y, z = _cordic(x, y, z)
+
+    x_out[used] = (x.astype(np.int64) + 16) >> 5
+    y_out[used] = (y.astype(np.int64) + 16) >> 5
+    return x_out, y_out
 
 
 # ----------------------------------------------------------------------------
@@ -555,6 +711,34 @@ def line(values, flags, line_ts, entry, tables, has_wave_tx=True, accept=False, 
             saturated |= clip
     return LineResult(iq, cause, cause_sample, overrange_count, saturated, ptr, frac, weight,
                       report=report)
+
+
+# ----------------------------------------------------------------------------
+# Echo files
+# ----------------------------------------------------------------------------
+
+HEX_DIGITS = np.frombuffer(b"0123456789abcdef", dtype=np.uint8)
+
+
+def write_lane_words(path, codes, overrange):
+    """One text line of four-digit hex words per sample, lanes in order."""
+    words = (np.asarray(codes, dtype=np.int64) & 0x3FFF) | (np.asarray(overrange, np.int64) << 14)
+    rows = words.T
+    if rows.ndim != 2 or rows.shape[1] == 0 or rows.min(initial=0) < 0 \
+            or rows.max(initial=0) > 0xFFFF:
+        with open(path, "w") as handle:
+            for row in rows:
+                handle.write(" ".join(f"{w:04x}" for w in row) + "\n")
+        return
+
+    # Digits and separators of the whole file as one byte image
+    text = np.empty(rows.shape + (5,), dtype=np.uint8)
+    for digit in range(4):
+        text[:, :, digit] = HEX_DIGITS[(rows >> (12 - 4 * digit)) & 0xF]
+    text[:, :, 4] = ord(" ")
+    text[:, -1, 4] = ord("\n")
+    with open(path, "wb") as handle:
+        handle.write(text.tobytes())
 
 
 # ----------------------------------------------------------------------------

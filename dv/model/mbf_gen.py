@@ -104,10 +104,7 @@ def stream(scene, echo_list, times, tail):
 
 
 def write_echo(path, codes, overrange):
-    words = (np.asarray(codes, dtype=np.int64) & 0x3FFF) | (np.asarray(overrange, np.int64) << 14)
-    with open(path, "w") as handle:
-        for row in words.T:
-            handle.write(" ".join(f"{w:04x}" for w in row) + "\n")
+    bm.write_lane_words(path, codes, overrange)
 
 
 # ----------------------------------------------------------------------------

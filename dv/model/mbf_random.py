@@ -736,10 +736,7 @@ def chunks(codes, flags, gap=64):
 
 
 def write_chunk(path, codes, flags):
-    words = (np.asarray(codes, dtype=np.int64) & 0x3FFF) | (np.asarray(flags, np.int64) << 14)
-    with open(path, "w") as handle:
-        for row in words.T:
-            handle.write(" ".join(f"{w:04x}" for w in row) + "\n")
+    bm.write_lane_words(path, codes, flags)
 
 
 # ----------------------------------------------------------------------------
