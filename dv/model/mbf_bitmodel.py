@@ -49,6 +49,7 @@ CAUSE_CODES    = {DROP_NONE: 0, DROP_SEQUENCE: 1, DROP_BUSY: 2, DROP_CONFIG: 3, 
                   DROP_COMPOUND: 10}
 TX_MODELS      = ("focused", "plane", "diverging", "reserved")
 DELAY_BLOCK    = 2048         # samples of the delay engine worked at once
+CATCH_UP_CHECK = 16           # samples between checks of a lagging pointer
 DELAY_CACHE_LINES   = 8       # delay engine results kept for repeated lines
 DELAY_CACHE_SAMPLES = 8192    # longest line whose result is kept
 
@@ -274,9 +275,8 @@ def _delay_arrays(entry, tables, has_wave_tx, count):
 def _isqrt_array(value):
     """Floor square root of non-negative int64 values below 2^52."""
     root = np.floor(np.sqrt(value.astype(np.float64))).astype(np.int64)
-    for _ in range(2):
-        root -= root * root > value
-        root += (root + 1) * (root + 1) <= value
+    root -= root * root > value
+    root += (root + 1) * (root + 1) <= value
     return root
 
 
@@ -347,16 +347,28 @@ def _delay_loop(model, residual, first, distance, second, t, tstep, count):
 def _track_pointer(candidate):
     """Pointer of every sample, never back and at most one step a sample.
 
-    Where the running maximum of the candidate steps by one at most it is the
-    pointer itself, otherwise the pointer is stepped sample by sample.
+    While the pointer equals the running maximum of the candidate and that
+    maximum steps by one at most, the two stay equal. From a larger step on,
+    the pointer is stepped sample by sample until every pair has caught up.
     """
-    pointer = np.maximum.accumulate(candidate, axis=0)
-    if len(pointer) < 2 or np.diff(pointer, axis=0).max() <= 1:
-        return pointer
-    pointer = candidate.copy()
-    for k in range(1, len(candidate)):
-        ahead = pointer[k - 1]
-        pointer[k] = ahead + ((candidate[k] > ahead) & (ahead < PTR_MAX))
+    running = np.maximum.accumulate(candidate, axis=0)
+    if len(running) < 2:
+        return running
+    jumps = np.flatnonzero((np.diff(running, axis=0) > 1).any(axis=(1, 2))) + 1
+    if len(jumps) == 0:
+        return running
+    pointer = running.copy()
+    k = 0
+    for jump in jumps:
+        if jump < k:
+            continue
+        k = jump
+        while k < len(pointer):
+            ahead = pointer[k - 1]
+            pointer[k] = ahead + ((candidate[k] > ahead) & (ahead < PTR_MAX))
+            k += 1
+            if k % CATCH_UP_CHECK == 0 and np.array_equal(pointer[k - 1], running[k - 1]):
+                break
     return pointer
 
 
@@ -538,12 +550,13 @@ def rotate(sample, weight, frac, omega, theta):
     omega = np.broadcast_to(omega, shape)[used]
     theta = np.broadcast_to(theta, shape)[used]
 
-    m = np.mod(omega * frac, 1 << 29)
-    phi = np.mod(m - theta * 32, 1 << 29)
+    # Modulo 2^29 taken as a mask, which equals the floor modulo on int64
+    m = (omega * frac) & ((1 << 29) - 1)
+    phi = (m - theta * 32) & ((1 << 29) - 1)
     quadrant = ((phi >> 27) + ((phi >> 26) & 1)) & 3
     z = signed(phi, 27)
-    x = np.select([quadrant == 0, quadrant == 2], [w, -w], 0)
-    y = np.select([quadrant == 1, quadrant == 3], [w, -w], 0)
+    x = np.where(quadrant == 0, w, np.where(quadrant == 2, -w, 0))
+    y = np.where(quadrant == 1, w, np.where(quadrant == 3, -w, 0))
 
     # Narrow words where the inputs leave the gain and the angle sum room in 32 bits
     if np.abs(w).max() < 1 << 27:
