@@ -125,11 +125,14 @@ def channel_elements(aperture_start):
 # Channel conditioning
 # ----------------------------------------------------------------------------
 
-def condition(codes, overrange, hp_shift, bypass=False, dead=None, lane_map=None, mean=None):
+def condition(codes, overrange, hp_shift, bypass=False, dead=None, lane_map=None, mean=None,
+              keep_mean=True):
     """High-pass filter, lane map and dead-channel mask over a sample stream.
 
     Codes and overrange are (lanes, samples). Mean is the running state M of
     every channel, zero after reset. Returns values, flags and the new mean.
+    In bypass the mean does not reach the values, and without keep_mean it
+    is not run at all and comes back as None.
     """
     codes = np.asarray(codes, dtype=np.int64)
     overrange = np.asarray(overrange, dtype=bool)
@@ -139,7 +142,19 @@ def condition(codes, overrange, hp_shift, bypass=False, dead=None, lane_map=None
     flags = overrange[lane_map].copy()
     state = np.zeros(CHANNELS, dtype=np.int64) if mean is None else np.array(mean, dtype=np.int64)
 
-    # Mean ahead of every sample, one sample at a time in place
+    if bypass:
+        values = x.copy()
+        state = _track_mean(x, hp_shift, state)[1] if keep_mean else None
+    else:
+        ahead, state = _track_mean(x, hp_shift, state)
+        values = (x * (1 << 16) - ahead.T + (1 << 15)) >> 16
+    values[dead] = 0
+    flags[dead] = False
+    return values, flags, state
+
+
+def _track_mean(x, hp_shift, state):
+    """Mean ahead of every sample (samples, lanes) and the mean after the last."""
     step = x.T * (1 << (16 - hp_shift))
     ahead = np.empty(step.shape, dtype=np.int64)
     decay = np.empty_like(state)
@@ -148,13 +163,7 @@ def condition(codes, overrange, hp_shift, bypass=False, dead=None, lane_map=None
         np.right_shift(state, hp_shift, out=decay)
         state -= decay
         state += step[i]
-    values = (x * (1 << 16) - ahead.T + (1 << 15)) >> 16
-
-    if bypass:
-        values = x.copy()
-    values[dead] = 0
-    flags[dead] = False
-    return values, flags, state
+    return ahead, state
 
 
 # ----------------------------------------------------------------------------
@@ -537,7 +546,7 @@ def rotate(sample, weight, frac, omega, theta):
     """CORDIC product of every pair; omega and theta broadcast per beam."""
     s = weight * sample
     w = s >> 3
-    shape = np.broadcast_shapes(w.shape, frac.shape, np.shape(omega), np.shape(theta))
+    shape = np.broadcast_shapes(np.shape(w), np.shape(frac), np.shape(omega), np.shape(theta))
     x_out = np.zeros(shape, dtype=np.int64)
     y_out = np.zeros(shape, dtype=np.int64)
 
@@ -1701,7 +1710,7 @@ def run(block, codes, overrange, triggers, build=None, gaps=(), info=None, stall
     build = build or Build()
     regs = block.registers
     values, flags, _ = condition(codes, overrange, regs.hp_shift, regs.hp_bypass,
-                                 regs.dead_channels, regs.lane_map)
+                                 regs.dead_channels, regs.lane_map, keep_mean=False)
     tables = block.tables()
 
     def prepare(firing):

@@ -1274,7 +1274,7 @@ class Phase:
         banks = self.banks_of()
         values, flags, _ = bm.condition(self.codes, self.flags, self.regs.hp_shift,
                                         self.regs.hp_bypass, self.regs.dead_channels,
-                                        self.regs.lane_map)
+                                        self.regs.lane_map, keep_mean=False)
         self.expected, self.decisions = predict(
             lambda n: self.block_for(banks[n]), values, flags, self.triggers, self.regs,
             self.build, self.gaps, self.aims)

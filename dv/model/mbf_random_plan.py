@@ -56,7 +56,8 @@ def plan_scan(path):
                 for number, (t, e, s) in enumerate(zip(times, entries, shots))]
     regs = block.registers
     values, flags, _ = bm.condition(codes, np.zeros_like(codes, dtype=bool), regs.hp_shift,
-                                    regs.hp_bypass, regs.dead_channels, regs.lane_map)
+                                    regs.hp_bypass, regs.dead_channels, regs.lane_map,
+                                    keep_mean=False)
     expected, decisions = mr.predict(lambda n: block, values, flags, triggers, regs,
                                      bm.Build(), set())
     return writes, triggers, decisions, expected, total
