@@ -736,10 +736,7 @@ def chunks(codes, flags, gap=64):
 
 
 def write_chunk(path, codes, flags):
-    words = (np.asarray(codes, dtype=np.int64) & 0x3FFF) | (np.asarray(flags, np.int64) << 14)
-    with open(path, "w") as handle:
-        for row in words.T:
-            handle.write(" ".join(f"{w:04x}" for w in row) + "\n")
+    bm.write_lane_words(path, codes, flags)
 
 
 # ----------------------------------------------------------------------------
@@ -1277,7 +1274,7 @@ class Phase:
         banks = self.banks_of()
         values, flags, _ = bm.condition(self.codes, self.flags, self.regs.hp_shift,
                                         self.regs.hp_bypass, self.regs.dead_channels,
-                                        self.regs.lane_map)
+                                        self.regs.lane_map, keep_mean=False)
         self.expected, self.decisions = predict(
             lambda n: self.block_for(banks[n]), values, flags, self.triggers, self.regs,
             self.build, self.gaps, self.aims)
