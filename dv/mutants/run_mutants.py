@@ -2,7 +2,7 @@
 # ============================================================================
 # run_mutants.py : runs each mutant of the table against its test
 # ============================================================================
-"""Apply each one-line fault of the mutant table to a copy of rtl/ and run
+"""Apply each one-line fault of the mutant table to a copy of its RTL file and run
 the row's test on it under the simulator, or its equivalence proof.
 
 The simulator, its elaboration-only command and the equivalence checker come
@@ -15,14 +15,16 @@ import concurrent.futures
 import os
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.join(ROOT, "dv"))
-from run_tests import judge, parse_list  # noqa: E402
+from run_tests import FAIL_RE, PASS_RE, judge, parse_list  # noqa: E402
 
 HERE = os.path.join(ROOT, "dv", "mutants")
 HEADER = ["id", "file", "line", "unit", "class", "operator", "test", "old", "new", "waiver"]
@@ -30,6 +32,7 @@ PROOF_HEADER = ["id", "checker", "target", "files", "options"]
 CHECKERS = ("equiv", "eqy")
 PROVED_TAG = "proved:"
 MAX_WAIVED = 2
+KEEP_CHARS = 1 << 20
 
 KILLED = "killed"
 PROVED = "proved"
@@ -151,31 +154,103 @@ def flatten(filelist, seen=None):
 # ============================================================================
 # One mutant
 # ============================================================================
-def run(cmd, log, timeout, cwd=ROOT):
+def session(leader):
+    """Processes of the session that a command leads. The proof tools start
+    process groups of their own, so ending the command's group alone would
+    leave solvers running."""
+    members = []
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as handle:
+                fields = handle.read().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        if int(fields[3]) == leader:
+            members.append(int(entry))
+    return members
+
+
+def run(cmd, log, timeout, cwd=ROOT, stop_at_failure=False):
+    """Exit code, output, time-out flag and CPU seconds of one command.
+
+    With stop_at_failure the command is ended at its first line of failure
+    text, because judge() can then only fail the run and the rest of the test
+    adds nothing to the verdict.
+    """
     with open(log, "a") as handle:
         handle.write("$ " + " ".join(shlex.quote(c) for c in cmd) + "\n")
     try:
-        proc = subprocess.run(cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              text=True, timeout=timeout, errors="replace")
-        rc, out, timed_out = proc.returncode, proc.stdout, False
-    except subprocess.TimeoutExpired as exc:
-        out = exc.stdout or ""
-        if isinstance(out, bytes):
-            out = out.decode(errors="replace")
-        rc, timed_out = 124, True
+        proc = subprocess.Popen(cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, errors="replace", start_new_session=True)
     except OSError as exc:
-        rc, out, timed_out = 127, f"run_mutants: {cmd[0]}: {exc.strerror}", False
+        out = f"run_mutants: {cmd[0]}: {exc.strerror}"
+        with open(log, "a") as handle:
+            handle.write(out + "\n")
+        return 127, out, False, 0.0
+
+    timed_out = threading.Event()
+
+    def end_group():
+        for pid in session(proc.pid):
+            try:
+                os.kill(pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+    def expire():
+        timed_out.set()
+        end_group()
+
+    # Output goes to the log as it comes. Past KEEP_CHARS only the first PASS
+    # line and the first failure line are kept in memory, which is all that
+    # judge() needs, because a broken test can print gigabytes.
+    timer = threading.Timer(timeout, expire)
+    timer.start()
+    kept = []
+    size = 0
+    left_out = 0
+    have_pass = have_failure = stopped = False
     with open(log, "a") as handle:
-        handle.write(out + "\n")
-    return rc, out, timed_out
+        for line in proc.stdout:
+            handle.write(line)
+            failure = bool(FAIL_RE.search(line))
+            passing = bool(PASS_RE.match(line))
+            if size < KEEP_CHARS or (failure and not have_failure) or (passing and not have_pass):
+                kept.append(line)
+                size += len(line)
+            else:
+                left_out += 1
+            have_failure |= failure
+            have_pass |= passing
+            if stop_at_failure and failure and not stopped:
+                stopped = True
+                handle.write("run_mutants: stopped at the first failure\n")
+                end_group()
+    timer.cancel()
+    proc.stdout.close()
+
+    # Usage of the command and of every process it waited for
+    _, status, usage = os.wait4(proc.pid, 0)
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    rc = 124 if timed_out.is_set() else proc.returncode
+    if left_out:
+        kept.append(f"run_mutants: {left_out} lines only in {log}\n")
+    out = "".join(kept)
+    with open(log, "a") as handle:
+        handle.write(f"\nrun_mutants: exit {rc}, {cpu:.1f} s of CPU\n")
+    return rc, out, timed_out.is_set(), cpu
 
 
 def apply_fault(row, copy_rtl):
-    """Edit the copy. Returns (state, note) with state None when applied."""
-    path = os.path.join(copy_rtl, os.path.relpath(row["file"], "rtl"))
-    if not os.path.exists(path):
+    """Write the faulty copy of the row's file. Returns (state, note), state None
+    when applied."""
+    source = os.path.join(ROOT, row["file"])
+    if not os.path.exists(source):
         return LINE_GONE, "file gone"
-    with open(path) as handle:
+    with open(source) as handle:
         lines = handle.read().split("\n")
     number = int(row["line"])
     note = ""
@@ -188,9 +263,15 @@ def apply_fault(row, copy_rtl):
         number = matches[0]
         note = f"moved to line {number}"
     lines[number - 1] = row["new"]
-    with open(path, "w") as handle:
+    os.makedirs(copy_rtl, exist_ok=True)
+    with open(copied(row, copy_rtl), "w") as handle:
         handle.write("\n".join(lines))
     return None, note
+
+
+def copied(row, copy_rtl):
+    """Path of the faulty copy of the row's file."""
+    return os.path.join(copy_rtl, os.path.relpath(row["file"], "rtl"))
 
 
 def write_list(path, files):
@@ -198,29 +279,32 @@ def write_list(path, files):
         handle.write("\n".join(files) + "\n")
 
 
-def run_proof(row, proof, args):
-    """Equivalence of the mutant and the RTL, by the proof kept for the row."""
+def prepare(row, args):
+    """Fresh work folder of a row, its log and the folder of the faulty file."""
     work = os.path.join(args.build, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    copy_rtl = os.path.join(work, "rtl")
-    shutil.copytree(os.path.join(ROOT, "rtl"), copy_rtl)
     log = os.path.join(work, "run.log")
     open(log, "w").close()
+    return work, os.path.join(work, "rtl"), log
+
+
+def run_proof(row, proof, args):
+    """Equivalence of the mutant and the RTL, by the proof kept for the row."""
+    work, copy_rtl, log = prepare(row, args)
     start = time.time()
 
     state, note = apply_fault(row, copy_rtl)
     if state:
-        return state, note, time.time() - start, log
+        return state, note, time.time() - start, 0.0, log
     if row["file"] not in proof["files"]:
-        return NOT_JUDGED, f"{row['file']} is not in the proof", 0.0, log
+        return NOT_JUDGED, f"{row['file']} is not in the proof", 0.0, 0.0, log
 
-    # File lists of both sides, the copy in place of rtl/ on the mutant side
+    # File lists of both sides, the faulty copy on the mutant side
     golden = os.path.join(work, "golden.f")
     candidate = os.path.join(work, "candidate.f")
     write_list(golden, [os.path.join(ROOT, f) for f in proof["files"]])
-    write_list(candidate, [os.path.join(copy_rtl, os.path.relpath(f, "rtl"))
-                           if f.startswith("rtl/") else os.path.join(ROOT, f)
+    write_list(candidate, [copied(row, copy_rtl) if f == row["file"] else os.path.join(ROOT, f)
                            for f in proof["files"]])
 
     if proof["checker"] == "equiv":
@@ -234,14 +318,14 @@ def run_proof(row, proof, args):
         shutil.copy(os.path.join(ROOT, proof["target"]), config)
         cmd = shlex.split(args.eqy) + ["-f", "-d", os.path.join(work, "eqy")] + \
             proof["options"] + [config]
-    rc, out, timed_out = run(cmd, log, args.proof_timeout + 120,
-                             cwd=work if proof["checker"] == "eqy" else ROOT)
+    rc, out, timed_out, cpu = run(cmd, log, args.proof_timeout + 120,
+                                  cwd=work if proof["checker"] == "eqy" else ROOT)
     if timed_out:
-        return TIME_OUT, "in the proof", time.time() - start, log
+        return TIME_OUT, "in the proof", time.time() - start, cpu, log
     if rc != 0 or (proof["checker"] == "eqy" and not eqy_passed(out)):
         return NO_PROOF, out.strip().splitlines()[-1][:80] if out.strip() else "", \
-            time.time() - start, log
-    return PROVED, note, time.time() - start, log
+            time.time() - start, cpu, log
+    return PROVED, note, time.time() - start, cpu, log
 
 
 def eqy_passed(out):
@@ -251,42 +335,36 @@ def eqy_passed(out):
 
 
 def run_mutant(row, test, args):
-    work = os.path.join(args.build, row["id"])
-    shutil.rmtree(work, ignore_errors=True)
-    os.makedirs(work)
-    copy_rtl = os.path.join(work, "rtl")
-    shutil.copytree(os.path.join(ROOT, "rtl"), copy_rtl)
-    log = os.path.join(work, "run.log")
-    open(log, "w").close()
+    work, copy_rtl, log = prepare(row, args)
     start = time.time()
 
     state, note = apply_fault(row, copy_rtl)
     if state:
-        return state, note, time.time() - start, log
+        return state, note, time.time() - start, 0.0, log
 
-    # File list with the copy in place of rtl/
+    # File list with the faulty copy in place of the row's file
     words = flatten(test["filelist"])
     if row["file"] not in [os.path.normpath(w) for w in words]:
-        return NOT_JUDGED, f"{row['file']} is not in {test['filelist']}", 0.0, log
-    words = [os.path.relpath(os.path.join(copy_rtl, os.path.relpath(w, "rtl")), ROOT)
-             if os.path.normpath(w).startswith("rtl/") else w for w in words]
+        return NOT_JUDGED, f"{row['file']} is not in {test['filelist']}", 0.0, 0.0, log
+    words = [os.path.relpath(copied(row, copy_rtl), ROOT)
+             if os.path.normpath(w) == row["file"] else w for w in words]
     filelist = os.path.join(work, "files.f")
-    with open(filelist, "w") as handle:
-        handle.write("\n".join(words) + "\n")
+    write_list(filelist, words)
 
-    # Build, then run
+    # Build, then run up to the first failure
     cmd = shlex.split(args.elab) + ["-f", filelist, "--top", test["top"]] + test["params"]
-    rc, _, timed_out = run(cmd, log, args.timeout)
+    rc, _, timed_out, build_cpu = run(cmd, log, args.timeout)
     if timed_out:
-        return TIME_OUT, "in the build", time.time() - start, log
+        return TIME_OUT, "in the build", time.time() - start, build_cpu, log
     if rc != 0:
-        return NO_BUILD, "", time.time() - start, log
+        return NO_BUILD, "", time.time() - start, build_cpu, log
     cmd = (shlex.split(args.sim) + ["-f", filelist, "--top", test["top"],
                                     "--seed", str(args.seed)] + test["params"] + test["plusargs"])
-    rc, out, timed_out = run(cmd, log, args.timeout)
+    rc, out, timed_out, run_cpu = run(cmd, log, args.timeout, stop_at_failure=True)
+    cpu = build_cpu + run_cpu
     if timed_out:
-        return TIME_OUT, "", time.time() - start, log
-    return (SURVIVED if judge(rc, out) else KILLED), note, time.time() - start, log
+        return TIME_OUT, "", time.time() - start, cpu, log
+    return (SURVIVED if judge(rc, out) else KILLED), note, time.time() - start, cpu, log
 
 
 def run_baseline(test, args):
@@ -294,10 +372,53 @@ def run_baseline(test, args):
     log = os.path.join(args.build, "baseline", f"{test['name']}.log")
     os.makedirs(os.path.dirname(log), exist_ok=True)
     open(log, "w").close()
+    start = time.time()
     cmd = (shlex.split(args.sim) + ["-f", test["filelist"], "--top", test["top"],
                                     "--seed", str(args.seed)] + test["params"] + test["plusargs"])
-    rc, out, timed_out = run(cmd, log, args.timeout)
-    return not timed_out and judge(rc, out)
+    rc, out, timed_out, cpu = run(cmd, log, args.timeout)
+    return not timed_out and judge(rc, out), time.time() - start, cpu
+
+
+# ============================================================================
+# Order and pool
+# ============================================================================
+# Wall seconds of items without a time of an earlier run: the open checker's
+# proofs take minutes, and a baseline runs its whole test
+FIRST_GUESS = {"eqy": 300.0, "equiv": 30.0, "baseline": 60.0, "mutant": 20.0}
+
+
+def first_guess(item, proofs):
+    kind, key = item
+    return FIRST_GUESS[proofs[key]["checker"] if kind == "proof" else kind]
+
+
+def seconds(item, result):
+    return result[1] if item[0] == "baseline" else result[2]
+
+
+def read_times(path):
+    """Wall seconds of each item in the last run into the same build folder."""
+    times = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if len(fields) == 3:
+                    times[(fields[0], fields[1])] = float(fields[2])
+    return times
+
+
+def write_times(path, times):
+    with open(path, "w") as handle:
+        for (kind, key), value in sorted(times.items()):
+            handle.write(f"{kind} {key} {value:.1f}\n")
+
+
+def run_pool(jobs, items, work):
+    """work(item) of every item, at most jobs at a time, started in the order
+    given. Returns the results in that order."""
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        return list(pool.map(work, items))
 
 
 # ============================================================================
@@ -354,41 +475,60 @@ def main():
     later = [r for r in rows if r not in chosen]
     tests = {t["name"]: t for t in parse_list(args.list)}
 
-    # Baselines of the tests in use
+    # Baselines, proofs and mutants share one pool. A mutant starts before its
+    # baseline has passed, and its result is set aside when the baseline fails.
     results = {}
     needed = sorted({r["test"] for r in chosen if r["test"] in tests and r["id"] not in proofs})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        baseline = dict(zip(needed, pool.map(lambda n: run_baseline(tests[n], args), needed)))
-
-    # Mutants
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        for row in chosen:
-            if row["id"] in proofs:
-                if proofs[row["id"]]["checker"] == "equiv" and not args.equiv:
-                    results[row["id"]] = (NOT_JUDGED, "no equivalence checker command "
-                                          "(MUTANT_EQUIV_CMD)", 0.0, "")
-                else:
-                    futures[pool.submit(run_proof, row, proofs[row["id"]], args)] = row["id"]
-            elif row["test"] not in tests:
-                results[row["id"]] = (NOT_JUDGED, f"no test {row['test']} in the test list",
-                                      0.0, "")
-            elif not baseline[row["test"]]:
-                results[row["id"]] = (NOT_JUDGED, f"test {row['test']} fails on the real RTL",
-                                      0.0, os.path.join(args.build, "baseline",
-                                                        row["test"] + ".log"))
+    items = [("baseline", name) for name in needed]
+    for row in chosen:
+        if row["id"] in proofs:
+            if proofs[row["id"]]["checker"] == "equiv" and not args.equiv:
+                results[row["id"]] = (NOT_JUDGED, "no equivalence checker command "
+                                      "(MUTANT_EQUIV_CMD)", 0.0, 0.0, "")
             else:
-                futures[pool.submit(run_mutant, row, tests[row["test"]], args)] = row["id"]
-        for future in concurrent.futures.as_completed(futures):
-            results[futures[future]] = future.result()
+                items.append(("proof", row["id"]))
+        elif row["test"] not in tests:
+            results[row["id"]] = (NOT_JUDGED, f"no test {row['test']} in the test list",
+                                  0.0, 0.0, "")
+        else:
+            items.append(("mutant", row["id"]))
+    by_id = {row["id"]: row for row in chosen}
+
+    def work(item):
+        kind, key = item
+        if kind == "baseline":
+            return run_baseline(tests[key], args)
+        if kind == "proof":
+            return run_proof(by_id[key], proofs[key], args)
+        return run_mutant(by_id[key], tests[by_id[key]["test"]], args)
+
+    # Longest first, so that no long item starts last
+    history = os.path.join(args.build, "times.tsv")
+    before = read_times(history)
+    items.sort(key=lambda item: before.get(item, first_guess(item, proofs)), reverse=True)
+    start = time.time()
+    done = dict(zip(items, run_pool(args.jobs, items, work)))
+    wall = time.time() - start
+    write_times(history, {item: seconds(item, done[item]) for item in items})
+
+    baseline = {name: done[("baseline", name)][0] for name in needed}
+    for kind, key in items:
+        if kind == "baseline":
+            continue
+        test = by_id[key]["test"]
+        if kind == "mutant" and not baseline[test]:
+            results[key] = (NOT_JUDGED, f"test {test} fails on the real RTL", 0.0, 0.0,
+                            os.path.join(args.build, "baseline", test + ".log"))
+        else:
+            results[key] = done[(kind, key)]
 
     # Report
     print(f"{'id':5s} {'unit':6s} {'class':7s} {'operator':18s} {'test':10s} {'result':11s} "
-          f"{'time':>6s}  where")
+          f"{'time':>6s} {'cpu':>6s}  where")
     passed = failed = killed = proved = waived = survived = 0
     survivors = []
     for row in chosen:
-        state, note, secs, _ = results[row["id"]]
+        state, note, secs, cpu, _ = results[row["id"]]
         shown = state
         if state == KILLED:
             passed += 1
@@ -406,10 +546,10 @@ def main():
             survivors.append(row)
         where = f"{row['file']}:{row['line']}" + (f"  {note}" if note else "")
         print(f"{row['id']:5s} {row['unit']:6s} {row['class']:7s} {row['operator']:18s} "
-              f"{row['test']:10s} {shown:11s} {secs:6.1f}  {where}")
+              f"{row['test']:10s} {shown:11s} {secs:6.1f} {cpu:6.1f}  {where}")
     for row in later:
         print(f"{row['id']:5s} {row['unit']:6s} {row['class']:7s} {row['operator']:18s} "
-              f"{row['test']:10s} {'not run yet':11s} {'':6s}  {row['file']}:{row['line']}")
+              f"{row['test']:10s} {'not run yet':11s} {'':6s} {'':6s}  {row['file']}:{row['line']}")
 
     for row in survivors:
         print(f"\nsurvivor {row['id']} {row['file']}:{row['line']} ({row['test']})")
@@ -419,6 +559,8 @@ def main():
             print(f"  waived: {row['waiver'].strip()}")
 
     print()
+    cpu = sum(result[-1] if item[0] == "baseline" else result[3] for item, result in done.items())
+    print(f"wall {wall:.0f} s, CPU {cpu:.0f} s on {args.jobs} jobs")
     print(f"killed {killed}, proved equivalent {proved}, waived {waived}, "
           f"survived {survived}, other failures {failed - survived}")
     if later:
