@@ -3,7 +3,8 @@
 #           write or release on a free tag (property-directed reachability)
 #   status  status of a tag, first drop cause stands (k-induction, k = 2)
 #   ctx     context of a tag, BUSY run of the newest tag (k-induction, k = 4)
-#   cfg     settings of a tag (property-directed reachability)
+#   cfg     settings of a tag (property-directed reachability on the model
+#           after ABC's register correspondence and rewriting)
 # The ownership properties are part of every group.
 
 [tasks]
@@ -21,7 +22,7 @@ ctx: depth 4
 own: abc pdr
 status: smtbmc bitwuzla
 ctx: smtbmc yices
-cfg: abc pdr
+cfg: abc scorr; dc2; pdr
 
 [script]
 own: read_slang -D SYNTHESIS -G GROUP=1 --top mbf_lctx_formal mbf_pkg.sv mbf_lctx.sv mbf_lctx_shadow.sv mbf_lctx_formal.sv
