@@ -152,6 +152,8 @@ def build_verilator(test, args, build):
            "--output-split-cfuncs", "2000", "--top-module", test["top"],
            "-f", test["filelist"], "-Mdir", mdir, "-o", "sim",
            "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"] + test["params"]
+    if test["top"] == "mbf_tb_top":
+        cmd.append(os.path.join("dv", "tb", "mbf_tb.vlt"))
     if not args.from_x:
         cmd += ["--x-initial", "unique", "--x-assign", "unique"]
     if args.coverage:
