@@ -515,12 +515,26 @@ module mbf_tb_top
     u_scoreboard.reset_results();
   endfunction
 
+  // Full check of the window, run by one service process so that the
+  // scoreboard's checks are built once rather than at each call
+  int check_requests = 0;
+  int check_replies = 0;
+
   task automatic check_scoreboard();
+    int ticket;
+    check_requests++;
+    ticket = check_requests;
+    wait (check_replies >= ticket);
+  endtask
+
+  always begin
+    wait (check_replies != check_requests);
     if (u_scoreboard.check_all(log_start) != 0) test_fail(u_scoreboard.first_failure);
     if (u_apb.mismatch_count != 0) test_fail("unexpected PSLVERR outcome");
     if (u_axi.protocol_errors != 0) test_fail("AXI protocol error");
     check_counters();
-  endtask
+    check_replies++;
+  end
 
   // Line and drop counters and sticky events against the expected outcomes
   task automatic check_counters();
@@ -658,6 +672,17 @@ module mbf_tb_top
   `include "mbf_test_overrange.svh"
   `include "mbf_test_rules.svh"
 
+  // --------------------------------------------------------------------------
+  // Test selection
+  // --------------------------------------------------------------------------
+  // Every group of tests waits in its own process. Verilator copies each task
+  // into every process that calls it, so one dispatching process grew into a
+  // single C++ function too large to compile.
+  localparam int NUM_GROUPS = 17;
+
+  bit started = 1'b0;
+  int declined = 0;
+
   initial begin
     longint unsigned limit;
     u_scoreboard.image = u_axi.image;
@@ -666,23 +691,85 @@ module mbf_tb_top
     if ($value$plusargs("WATCHDOG=%d", limit)) watchdog_limit = limit;
     $display("TEST %s (HAS_COMPOUND=%0b HAS_TAP=%0b HAS_WAVE_TX=%0b)", test_name, HAS_COMPOUND,
              HAS_TAP, HAS_WAVE_TX);
+    started = 1'b1;
+  end
 
+  // A name that no group takes fails once the last group has passed on it
+  task automatic conclude(bit found);
+    if (found) begin
+      test_pass();
+    end else begin
+      declined++;
+      if (declined == NUM_GROUPS) test_fail("unknown test");
+    end
+  endtask
+
+  initial begin
+    bit found = 1'b1;
+    wait (started);
     case (test_name)
-      "reg_reset":         test_reg_reset();
-      "apb_after_reset":   test_apb_after_reset();
-      "one_beam":          test_one_beam();
-      "four_beams":        test_four_beams();
-      "back_to_back":      test_back_to_back();
-      "drop_mismatch":     test_drop_mismatch();
-      "walk_restart":      test_walk_restart();
-      "axi_error":         test_axi_error();
-      "ring4":             test_ring4();
-      "reset_mid":         test_reset_mid();
-      "tap_after_beam":    test_tap_after_beam();
-      "full_rate":         test_full_rate();
-      "adc_gap":           test_adc_gap();
-      "adc_gap_trigger":   test_adc_gap_trigger();
-      "scene":             test_scene();
+      "reg_reset":       test_reg_reset();
+      "apb_after_reset": test_apb_after_reset();
+      default:           found = 1'b0;
+    endcase
+    conclude(found);
+  end
+
+  initial begin
+    bit found = 1'b1;
+    wait (started);
+    case (test_name)
+      "one_beam":       test_one_beam();
+      "four_beams":     test_four_beams();
+      "back_to_back":   test_back_to_back();
+      "ring4":          test_ring4();
+      "tap_after_beam": test_tap_after_beam();
+      "full_rate":      test_full_rate();
+      default:          found = 1'b0;
+    endcase
+    conclude(found);
+  end
+
+  initial begin
+    bit found = 1'b1;
+    wait (started);
+    case (test_name)
+      "drop_mismatch":   test_drop_mismatch();
+      "walk_restart":    test_walk_restart();
+      "axi_error":       test_axi_error();
+      "adc_gap":         test_adc_gap();
+      "adc_gap_trigger": test_adc_gap_trigger();
+      "aperture_edge":   test_aperture_edge();
+      default:           found = 1'b0;
+    endcase
+    conclude(found);
+  end
+
+  initial begin
+    bit found = 1'b1;
+    wait (started);
+    case (test_name)
+      "reset_mid":       test_reset_mid();
+      "reset_axi_burst": test_reset_axi_burst();
+      default:           found = 1'b0;
+    endcase
+    conclude(found);
+  end
+
+  initial begin
+    bit found = 1'b1;
+    wait (started);
+    case (test_name)
+      "scene": test_scene();
+      default: found = 1'b0;
+    endcase
+    conclude(found);
+  end
+
+  initial begin
+    bit found = 1'b1;
+    wait (started);
+    case (test_name)
       "swap_queued":       test_swap_queued();
       "swap_in_group":     test_swap_in_group();
       "recurring_entry0":  test_recurring_entry0();
@@ -692,33 +779,106 @@ module mbf_tb_top
       "compound_then_tap": test_compound_then_tap();
       "near_field":        test_near_field();
       "window_drop":       test_window_drop();
-      "reset_axi_burst":   test_reset_axi_burst();
-      "release":           test_release();
-      "random":            test_random();
-      "storm_tags":        test_storm_tags();
-      "storm_tags_drain":  test_storm_tags_drain();
-      "storm_sustained":   test_storm_sustained();
-      "storm_walk_write":  test_storm_walk_write();
+      default:             found = 1'b0;
+    endcase
+    conclude(found);
+  end
+
+  initial begin
+    bit found = 1'b1;
+    wait (started);
+    case (test_name)
+      "release": test_release();
+      default:   found = 1'b0;
+    endcase
+    conclude(found);
+  end
+
+  initial begin
+    bit found = 1'b1;
+    wait (started);
+    case (test_name)
+      "random": test_random();
+      default:  found = 1'b0;
+    endcase
+    conclude(found);
+  end
+
+  initial begin
+    bit found = 1'b1;
+    wait (started);
+    case (test_name)
+      "storm_tags":       test_storm_tags();
+      "storm_tags_drain": test_storm_tags_drain();
+      "storm_sustained":  test_storm_sustained();
+      "storm_walk_write": test_storm_walk_write();
+      default:            found = 1'b0;
+    endcase
+    conclude(found);
+  end
+
+  initial begin
+    bit found = 1'b1;
+    wait (started);
+    case (test_name)
       "trig_short_frames": test_trig_short_frames();
       "trig_restart":      test_trig_restart();
       "trig_walk_pos":     test_trig_walk_pos();
       "trig_table_reads":  test_trig_table_reads();
       "trig_word0_swap":   test_trig_word0_swap();
       "trig_walk_drain":   test_trig_walk_drain();
-      "aperture_edge":     test_aperture_edge();
-      default: begin
-        bit found;
-        run_perf_test(test_name, found);
-        if (!found) run_interval_test(test_name, found);
-        if (!found) run_corner_test(test_name, found);
-        if (!found) run_table_test(test_name, found);
-        if (!found) run_drain_test(test_name, found);
-        if (!found) run_overrange_test(test_name, found);
-        if (!found) run_rules_test(test_name, found);
-        if (!found) test_fail("unknown test");
-      end
+      default:             found = 1'b0;
     endcase
-    test_pass();
+    conclude(found);
+  end
+
+  initial begin
+    bit found;
+    wait (started);
+    run_perf_test(test_name, found);
+    conclude(found);
+  end
+
+  initial begin
+    bit found;
+    wait (started);
+    run_interval_test(test_name, found);
+    conclude(found);
+  end
+
+  initial begin
+    bit found;
+    wait (started);
+    run_corner_test(test_name, found);
+    conclude(found);
+  end
+
+  initial begin
+    bit found;
+    wait (started);
+    run_table_test(test_name, found);
+    conclude(found);
+  end
+
+  initial begin
+    bit found;
+    wait (started);
+    run_drain_test(test_name, found);
+    conclude(found);
+  end
+
+  initial begin
+    bit found;
+    wait (started);
+    run_overrange_test(test_name, found);
+    conclude(found);
+  end
+
+  initial begin
+    bit found;
+    wait (started);
+    run_rules_test(test_name, found);
+    conclude(found);
   end
 
 endmodule
