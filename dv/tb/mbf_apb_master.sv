@@ -30,6 +30,9 @@ module mbf_apb_master
     logic [APB_ADDR_W-1:0] addr;
     logic [APB_DATA_W-1:0] data;
     logic [3:0]            strb;
+    bit                    checked;
+    bit                    expect_err;
+    bit                    quiet;
   } request_t;
 
   typedef struct {
@@ -86,6 +89,7 @@ module mbf_apb_master
                 ) && i_pslverr !== 1'b1)) begin
               tb_error($sformatf("APB: unknown PSLVERR or PRDATA at address 0x%05h", current.addr));
             end
+            if (current.checked) check_response(current, response);
             responses.push_back(response);
             transfer_count++;
           end else begin
@@ -128,6 +132,30 @@ module mbf_apb_master
     endcase
   end
 
+  // Outcome check of a blocking transfer
+  // It runs in the bus process rather than in the calling task. A task body
+  // is copied into every caller by Verilator, and these messages would
+  // otherwise be repeated at each of thousands of register writes.
+  function automatic void check_response(request_t request, response_t response);
+    last_wait_states = response.wait_states;
+    if (response.error) slverr_count++;
+    if (response.error != request.expect_err) begin
+      mismatch_count++;
+      tb_error($sformatf(
+               "APB: %s 0x%05h PSLVERR=%0b, expected %0b",
+               request.write ? "write" : "read",
+               request.addr,
+               response.error,
+               request.expect_err
+               ));
+    end else if (!request.quiet) begin
+      $display("%t APB %s 0x%05h = 0x%08h%s (%0d wait)", $time,
+               request.write ? "write" : "read ", request.addr,
+               request.write ? request.data : response.data, response.error ? " SLVERR" : "",
+               response.wait_states);
+    end
+  endfunction
+
   // --------------------------------------------------------------------------
   // Tasks
   // --------------------------------------------------------------------------
@@ -136,30 +164,17 @@ module mbf_apb_master
                               input logic [3:0] strb = 4'hF);
     request_t  request;
     response_t response;
-    request.write = write;
-    request.addr  = addr;
-    request.data  = data;
-    request.strb  = strb;
+    request.write      = write;
+    request.addr       = addr;
+    request.data       = data;
+    request.strb       = strb;
+    request.checked    = 1'b1;
+    request.expect_err = expect_err;
+    request.quiet      = quiet;
     requests.push_back(request);
     while (responses.size() == 0) @(posedge i_clk);
     response = responses.pop_front();
     if (!write) data = response.data;
-    last_wait_states = response.wait_states;
-    if (response.error) slverr_count++;
-    if (response.error != expect_err) begin
-      mismatch_count++;
-      tb_error($sformatf(
-               "APB: %s 0x%05h PSLVERR=%0b, expected %0b",
-               write ? "write" : "read",
-               addr,
-               response.error,
-               expect_err
-               ));
-    end else if (!quiet) begin
-      $display("%t APB %s 0x%05h = 0x%08h%s (%0d wait)", $time, write ? "write" : "read ", addr,
-               write ? request.data : response.data, response.error ? " SLVERR" : "",
-               response.wait_states);
-    end
   endtask
 
   task automatic apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
@@ -190,6 +205,9 @@ module mbf_apb_master
     request.addr  = addr;
     request.data  = data;
     request.strb  = 4'hF;
+    request.checked = 1'b0;
+    request.expect_err = 1'b0;
+    request.quiet = 1'b1;
     requests.push_back(request);
   endfunction
 
