@@ -23,19 +23,32 @@ package mbf_tb_pkg;
 
   localparam int unsigned ERROR_LIMIT = 200;
 
-  // The first failure is reported as the test result, since some simulators
-  // stop at the first error.
+  // The bodies sit in static methods. A class method is compiled once, but
+  // a package function is copied into each of its callers, so the
+  // functions below only pass the call on.
+  class report_c;
+    // The first failure is reported as the test result, since some
+    // simulators stop at the first error.
+    static function void report_fail(string reason);
+      if (fail_reported) return;
+      fail_reported = 1'b1;
+      $display("FAIL %s %s", report_name, reason);
+    endfunction
+
+    static function void tb_error(string text);
+      error_count++;
+      report_fail(text);
+      $error("%s", text);
+      if (error_count >= ERROR_LIMIT) $fatal(1, "stopping after %0d checker errors", error_count);
+    endfunction
+  endclass
+
   function automatic void report_fail(string reason);
-    if (fail_reported) return;
-    fail_reported = 1'b1;
-    $display("FAIL %s %s", report_name, reason);
+    report_c::report_fail(reason);
   endfunction
 
   function automatic void tb_error(string text);
-    error_count++;
-    report_fail(text);
-    $error("%s", text);
-    if (error_count >= ERROR_LIMIT) $fatal(1, "stopping after %0d checker errors", error_count);
+    report_c::tb_error(text);
   endfunction
 
   // --------------------------------------------------------------------------
