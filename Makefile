@@ -190,9 +190,18 @@ ci-coverage: test-run coverage-design
 # ----------------------------------------------------------------------------
 # Formal proofs
 # ----------------------------------------------------------------------------
-FORMAL_JOBS = $(notdir $(basename $(wildcard dv/formal/*/*.sby)))
+FORMAL_JOBS  = $(notdir $(basename $(wildcard dv/formal/*/*.sby)))
+FORMAL_TASKS = $(foreach job,$(FORMAL_JOBS),$(addprefix $(job).,$(shell sed -n \
+                 '/^\[tasks\]/,/^\[/s/^\([a-z_]*\)$$/\1/p' dv/formal/$(job)/$(job).sby)))
 
-formal: $(addprefix formal-,$(FORMAL_JOBS))
+# One target a task, so the tasks of a job run side by side under make -j.
+# formal-NAME runs every task of one job.
+formal: $(addprefix formal-task-,$(FORMAL_TASKS))
+
+formal-task-%:
+	@mkdir -p $(BUILD)/formal
+	+cd dv/formal/$(basename $*) && TMPDIR=/tmp sby -f --prefix $(abspath $(BUILD))/formal/$(basename $*) \
+	  $(basename $*).sby $(subst .,,$(suffix $*))
 
 formal-%:
 	@mkdir -p $(BUILD)/formal

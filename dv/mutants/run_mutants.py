@@ -11,7 +11,6 @@ MUTANT_EQUIV_CMD, so this file stays free of tool names.
 """
 
 import argparse
-import concurrent.futures
 import os
 import shlex
 import shutil
@@ -24,6 +23,7 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.join(ROOT, "dv"))
+from jobserver import JobSlots  # noqa: E402
 from run_tests import FAIL_RE, PASS_RE, judge, parse_list  # noqa: E402
 
 HERE = os.path.join(ROOT, "dv", "mutants")
@@ -416,9 +416,13 @@ def write_times(path, times):
 
 def run_pool(jobs, items, work):
     """work(item) of every item, at most jobs at a time, started in the order
-    given. Returns the results in that order."""
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        return list(pool.map(work, items))
+    given, with slots from make's jobserver under make -j. Returns the results
+    in that order."""
+    results = {}
+    slots = JobSlots(jobs)
+    for index, result in slots.run(lambda i: work(items[i]), list(range(len(items)))):
+        results[index] = result
+    return [results[index] for index in range(len(items))]
 
 
 # ============================================================================
