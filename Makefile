@@ -198,9 +198,11 @@ FORMAL_TASKS = $(foreach job,$(FORMAL_JOBS),$(addprefix $(job).,$(shell sed -n \
 # formal-NAME runs every task of one job.
 formal: $(addprefix formal-task-,$(FORMAL_TASKS))
 
+# Each task keeps its status database in a folder of its own, because tasks
+# of one job that share a prefix also share that database.
 formal-task-%:
-	@mkdir -p $(BUILD)/formal
-	+cd dv/formal/$(basename $*) && TMPDIR=/tmp sby -f --prefix $(abspath $(BUILD))/formal/$(basename $*) \
+	@mkdir -p $(BUILD)/formal/$*
+	+cd dv/formal/$(basename $*) && TMPDIR=/tmp sby -f --prefix $(abspath $(BUILD))/formal/$*/$(basename $*) \
 	  $(basename $*).sby $(subst .,,$(suffix $*))
 
 formal-%:
