@@ -32,7 +32,7 @@ LIST_min     = $(RTL_MIN)
 VERILATOR_LINT = verilator --lint-only -Wall --timescale 1ns/1ps lint/verilator.vlt
 SLANG_LINT     = slang --quiet --timescale 1ns/1ps -Wextra -Werror -f lint/slang.f
 
-.PHONY: all ci ci-jobs ci-coverage lint test test-jobs test-build test-run elab test-python scenes accuracy throughput latency image coverage coverage-design formal mutants synth synth-min synth-unit synth-crossings pnr pnr-unit pnr-steps equiv gate gate-build gate-replay tool-versions clean
+.PHONY: all ci ci-jobs ci-coverage lint test test-jobs test-run elab test-python scenes accuracy throughput latency image coverage coverage-design formal mutants synth synth-min synth-unit synth-crossings pnr pnr-unit pnr-steps equiv gate gate-build gate-replay tool-versions clean
 
 all: ci
 
@@ -44,8 +44,8 @@ PARALLEL = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 ci:
 	+@$(MAKE) --no-print-directory -k $(PARALLEL) ci-jobs
 
-# The longest parts are named first, so they start first
-ci-jobs: test-build mutants formal coverage-design scenes lint elab test-python test-run ci-coverage
+# The scenes are named first, so the tests that wait for them start soon
+ci-jobs: scenes test-run mutants formal coverage-design lint elab test-python ci-coverage
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -62,16 +62,12 @@ lint-%:
 test:
 	+@$(MAKE) --no-print-directory $(PARALLEL) test-jobs
 
-test-jobs: test-build test-python scenes test-run
+test-jobs: test-python test-run
 
-# Verilator builds, beside the scene generation
-test-build:
-	+$(RUN_TESTS) --build $(BUILD)/test --phase build \
-	  --seed $(SEED) --jobs $(JOBS) --timeout 1800 --coverage
-
-test-run: test-build test-python scenes
+# The Verilator builds go first, beside the simulator runs
+test-run: scenes
 	rm -rf $(BUILD)/test/cov
-	+$(RUN_TESTS) --build $(BUILD)/test --phase run \
+	+$(RUN_TESTS) --build $(BUILD)/test \
 	  --seed $(SEED) --jobs $(JOBS) --timeout 1800 --coverage
 
 test-python:
@@ -182,7 +178,7 @@ coverage:
 # The shipped builds at zero count, so untested code still counts; built
 # beside the tests
 coverage-design:
-	$(PYTHON) dv/coverage/report.py --design-only --out $(BUILD)/coverage
+	+$(PYTHON) dv/coverage/report.py --design-only --out $(BUILD)/coverage
 
 ci-coverage: test-run coverage-design
 	$(PYTHON) dv/coverage/report.py --cov-dir $(BUILD)/test/cov --out $(BUILD)/coverage

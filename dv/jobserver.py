@@ -13,6 +13,7 @@ import os
 import re
 import select
 import threading
+import time
 
 POLL_S = 0.2
 
@@ -29,8 +30,8 @@ class JobSlots:
         self.read_fd = self.write_fd = None
         self.own_free = True
         self.lock = threading.Lock()
-        self.wide_lock = threading.Lock()
         self.local = threading.Semaphore(self.jobs - 1)
+        self.held = threading.local()
 
         flags = os.environ.get("MAKEFLAGS", "")
         auth = re.search(r"--jobserver-(?:auth|fds)=(\S+)", flags)
@@ -53,61 +54,91 @@ class JobSlots:
     def shared(self):
         return self.read_fd is not None
 
-    def _take_one(self):
-        # The runner's own slot can come free while a thread waits for the
-        # jobserver, so the wait polls both
-        while True:
-            with self.lock:
-                if self.own_free:
-                    self.own_free = False
-                    return None
-            if not self.shared:
-                if self.local.acquire(timeout=POLL_S):
-                    return b"local"
-                continue
-            ready, _, _ = select.select([self.read_fd], [], [], POLL_S)
-            if not ready:
-                continue
-            try:
-                token = os.read(self.read_fd, 1)
-            except (BlockingIOError, InterruptedError):
-                continue
-            if token:
-                return token
+    def _try_one(self, wait):
+        """One slot, or None when none comes within wait seconds."""
+        with self.lock:
+            if self.own_free:
+                self.own_free = False
+                return "own"
+        if not self.shared:
+            return "local" if self.local.acquire(timeout=wait) else None
+        ready, _, _ = select.select([self.read_fd], [], [], wait)
+        if not ready:
+            return None
+        try:
+            token = os.read(self.read_fd, 1)
+        except (BlockingIOError, InterruptedError):
+            return None
+        return token or None
 
     def _give_one(self, token):
-        if token is None:
+        if token == "own":
             with self.lock:
                 self.own_free = True
-        elif self.shared:
-            os.write(self.write_fd, token)
-        else:
+        elif token == "local":
             self.local.release()
+        else:
+            os.write(self.write_fd, token)
 
     def acquire(self, count=1):
-        """Take count slots. Wide requests queue one at a time, so two of them
-        never hold part of the slots each while both wait for the rest."""
-        count = max(1, min(count, self.jobs))
-        if count == 1:
-            return [self._take_one()]
-        with self.wide_lock:
-            return [self._take_one() for _ in range(count)]
+        """One slot, waiting for it, and up to count - 1 more that are free at
+        once. A wide job never holds slots idle while it waits for more."""
+        tokens = []
+        while not tokens:
+            # The runner's own slot can come free while the jobserver is
+            # empty, so the wait polls both
+            token = self._try_one(POLL_S)
+            if token is not None:
+                tokens.append(token)
+        while len(tokens) < min(count, self.jobs):
+            token = self._try_one(0)
+            if token is None:
+                break
+            tokens.append(token)
+        return tokens
 
     def release(self, tokens):
         for token in tokens:
             self._give_one(token)
 
-    def run(self, work, items, width=lambda item: 1):
-        """Run work(item) for every item, in the order given, each holding
-        width(item) slots; yields (item, result) as each job ends."""
-        def guarded(item):
-            tokens = self.acquire(width(item))
+    def granted(self):
+        """Slots held by the job of the calling thread."""
+        return getattr(self.held, "count", 1)
+
+    def run(self, work, items, width=lambda item: 1, ready=lambda item: True):
+        """Run work(item) for every item, each with up to width(item) slots.
+        Items start in the order given, an item only once ready(item) holds.
+        Yields (item, result) as each job ends."""
+        def guarded(item, tokens):
+            self.held.count = len(tokens)
             try:
                 return work(item)
             finally:
                 self.release(tokens)
 
-        with concurrent.futures.ThreadPoolExecutor(max_workers=self.jobs) as pool:
-            futures = {pool.submit(guarded, item): item for item in items}
-            for future in concurrent.futures.as_completed(futures):
-                yield futures[future], future.result()
+        pending = list(range(len(items)))
+        futures = {}
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(pending))) as pool:
+            while pending or futures:
+                for future in [f for f in futures if f.done()]:
+                    yield items[futures.pop(future)], future.result()
+                if not pending:
+                    if futures:
+                        concurrent.futures.wait(futures, timeout=POLL_S,
+                                                return_when=concurrent.futures.FIRST_COMPLETED)
+                    continue
+                index = next((i for i in pending if ready(items[i])), None)
+                if index is None:
+                    time.sleep(POLL_S)
+                    continue
+                token = self._try_one(POLL_S)
+                if token is None:
+                    continue
+                tokens = [token]
+                while len(tokens) < min(width(items[index]), self.jobs):
+                    token = self._try_one(0)
+                    if token is None:
+                        break
+                    tokens.append(token)
+                pending.remove(index)
+                futures[pool.submit(guarded, items[index], tokens)] = index

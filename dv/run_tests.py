@@ -22,6 +22,7 @@ from jobserver import JobSlots
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TIMES = os.path.join(ROOT, "dv", "tests.times")
 VL_BUILD_JOBS = 4
+SLOTS = None
 TOP_TESTBENCH = "mbf_tb_top"
 TOP_DUT = "mbf_top"
 MODULE_RE = re.compile(r"^\s*module\s+(\w+)", re.M)
@@ -143,27 +144,15 @@ def build_dir(test, args, build):
     return os.path.join(build, "vl", f"{test['top']}_{build_key(test, args)}")
 
 
-def build_log(test, args, build):
-    return os.path.join(build, "vl", f"{test['top']}_{build_key(test, args)}.build.log")
-
-
-def build_passed(test, args, build):
-    """A build phase that ended well leaves its marker beside the model."""
-    return os.path.exists(os.path.join(build_dir(test, args, build), "built"))
-
-
 def build_verilator(test, args, build):
     """One Verilator build, shared by every test with the same key."""
     key = build_key(test, args)
     mdir = build_dir(test, args, build)
-    log = build_log(test, args, build)
-    marker = os.path.join(mdir, "built")
+    log = os.path.join(build, "vl", f"{test['top']}_{key}.build.log")
     os.makedirs(mdir, exist_ok=True)
-    if os.path.exists(marker):
-        os.remove(marker)
     open(log, "w").close()
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-           "-Wno-style", "--timescale", "1ns/1ps", "-j", str(VL_BUILD_JOBS), "--output-split", "20000",
+           "-Wno-style", "--timescale", "1ns/1ps", "-j", str(SLOTS.granted()), "--output-split", "20000",
            "--output-split-cfuncs", "2000", "--top-module", test["top"],
            "-f", test["filelist"], "-Mdir", mdir, "-o", "sim",
            "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"] + test["params"]
@@ -176,9 +165,6 @@ def build_verilator(test, args, build):
     BUILD_STARTED[key] = time.time()
     rc, _, secs = run(cmd, log, args.timeout)
     BUILD_RESULTS[key] = rc
-    if rc == 0:
-        with open(marker, "w") as handle:
-            handle.write(f"{BUILD_STARTED[key]}\n")
     return rc == 0, secs, log
 
 
@@ -244,9 +230,6 @@ def main():
                         help="most jobs at once; under make -j the slots come from make")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", default="")
-    parser.add_argument("--phase", choices=("all", "build", "run"), default="all",
-                        help="build: only the Verilator builds; run: the runs, on the builds "
-                             "of an earlier build phase")
     parser.add_argument("--write-times", action="store_true",
                         help=f"write the seconds of each run to {os.path.relpath(TIMES, ROOT)}")
     parser.add_argument("--coverage", action="store_true",
@@ -259,14 +242,13 @@ def main():
     parser.add_argument("--from-x", action="store_true",
                         help="start from unknown values instead of random state")
     args = parser.parse_args()
-    if args.phase != "build" and not args.sim and not args.coverage:
+    if not args.sim and not args.coverage:
         sys.exit("run_tests: no simulator command (SIM_CMD); see tools/README.rst")
-    if args.phase != "build" and args.sim and not args.from_x and \
-            not (args.random_seed and args.random_module):
+    if args.sim and not args.from_x and not (args.random_seed and args.random_module):
         sys.exit("run_tests: no random start state (SIM_RANDOM_SEED and SIM_RANDOM_MODULE); "
                  "see tools/README.rst, or give --from-x")
     print(f"run_tests: seed {args.seed}, start state "
-          f"{'unknown (--from-x)' if args.from_x else 'random'}, phase {args.phase}", flush=True)
+          f"{'unknown (--from-x)' if args.from_x else 'random'}", flush=True)
     os.makedirs(os.path.join(args.build, "cov"), exist_ok=True)
     os.makedirs(os.path.join(args.build, "vl"), exist_ok=True)
 
@@ -283,12 +265,10 @@ def main():
                 continue
             jobs.append((test, kind))
 
-    global VL_BUILD_JOBS
-    VL_BUILD_JOBS = min(VL_BUILD_JOBS, max(1, args.jobs))
-    slots = JobSlots(args.jobs)
+    global SLOTS
+    SLOTS = JobSlots(args.jobs)
     results = []
     times = read_times(TIMES)
-    failed_builds = 0
 
     def report(test, kind, outcome):
         passed, secs, log = outcome
@@ -314,41 +294,22 @@ def main():
     def width(job):
         return VL_BUILD_JOBS if job[1] == "build" else 1
 
-    # The longest runs first. In one call the simulator runs go beside the
-    # builds and the Verilator runs follow them.
+    def ready(job):
+        return job[1] != "vl" or build_key(job[0], args) in BUILD_RESULTS
+
+    # The builds first, the top-level ones ahead, then the runs, the longest
+    # first. A Verilator run waits for its build, and the simulator runs go
+    # on meanwhile.
     jobs.sort(key=lambda job: -times.get((job[0]["name"], job[1]), 60.0))
-    if args.phase == "run":
-        for key, test in builds.items():
-            BUILD_RESULTS[key] = 0 if build_passed(test, args, args.build) else 1
-            if BUILD_RESULTS[key] == 0:
-                with open(os.path.join(build_dir(test, args, args.build), "built")) as handle:
-                    BUILD_STARTED[key] = float(handle.read())
-        waves = [jobs]
-    else:
-        build_jobs = sorted(((test, "build") for test in builds.values()),
-                            key=lambda job: job[0]["top"] != TOP_TESTBENCH)
-        if args.phase == "build":
-            waves = [build_jobs]
-        else:
-            waves = [build_jobs + [j for j in jobs if j[1] == "sim"],
-                     [j for j in jobs if j[1] == "vl"]]
-
-    for wave in waves:
-        for (test, kind), outcome in slots.run(work, wave, width=width):
-            if kind != "build":
-                report(test, kind, outcome)
-                continue
-            passed, secs, log = outcome
-            print(f"{'BUILT' if passed else 'FAIL':10s} {test['top']:28s} vl  {secs:7.1f}s  "
-                  f"{os.path.relpath(log, ROOT)}", flush=True)
-            failed_builds += 0 if passed else 1
-
-    if args.phase == "build":
-        if not builds:
-            print("run_tests: no Verilator build selected")
-            return 1
-        print(f"{len(builds) - failed_builds} built, {failed_builds} failed")
-        return 1 if failed_builds else 0
+    build_jobs = sorted(((test, "build") for test in builds.values()),
+                        key=lambda job: job[0]["top"] != TOP_TESTBENCH)
+    for (test, kind), outcome in SLOTS.run(work, build_jobs + jobs, width=width, ready=ready):
+        if kind != "build":
+            report(test, kind, outcome)
+            continue
+        passed, secs, log = outcome
+        print(f"{'BUILT' if passed else 'FAIL':10s} {test['top']:28s} vl  {secs:7.1f}s  "
+              f"{os.path.relpath(log, ROOT)}", flush=True)
 
     if args.write_times:
         write_times(TIMES, {(t["name"], k): secs for t, k, _, secs in results})

@@ -17,6 +17,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 from jobserver import JobSlots  # noqa: E402
 
 DESIGN_BUILD_JOBS = 2
+SLOTS = None
 RTL_GLOB = "rtl/*.sv"
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 DESIGNS = {
@@ -174,7 +175,7 @@ def design_points(name, file_lists, out_dir):
     if os.path.exists(dat):
         os.remove(dat)
     cmd = ["verilator", "--binary", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-           "--timescale", "1ns/1ps", "-j", str(DESIGN_BUILD_JOBS), "--coverage-line", "--coverage-user",
+           "--timescale", "1ns/1ps", "-j", str(SLOTS.granted()), "--coverage-line", "--coverage-user",
            "--top-module", DESIGN_TOP, "-f", MODEL_LIST, "-Mdir", mdir, "-o", "sim",
            "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
     for file_list in file_lists:
@@ -321,10 +322,11 @@ def main():
     failures = []
 
     # Shipped builds at zero count
+    global SLOTS
+    SLOTS = JobSlots(args.jobs)
     designs = {}
     if not args.no_design:
-        slots = JobSlots(args.jobs)
-        for name, dat in slots.run(lambda n: design_points(n, DESIGNS[n], args.out),
+        for name, dat in SLOTS.run(lambda n: design_points(n, DESIGNS[n], args.out),
                                    list(DESIGNS), width=lambda n: DESIGN_BUILD_JOBS):
             designs[name] = dat
             if dat is None:
