@@ -20,7 +20,6 @@ import time
 from jobserver import JobSlots
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-TIMES = os.path.join(ROOT, "dv", "tests.times")
 VL_BUILD_JOBS = 4
 SLOTS = None
 TOP_TESTBENCH = "mbf_tb_top"
@@ -200,26 +199,6 @@ def run_verilator(test, args, build):
     return passed, secs, log
 
 
-def read_times(path):
-    """Seconds of each run in an earlier make test, so the longest start first."""
-    times = {}
-    if os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                words = line.split("#", 1)[0].split()
-                if len(words) == 3:
-                    times[(words[0], words[1])] = float(words[2])
-    return times
-
-
-def write_times(path, results):
-    with open(path, "w") as handle:
-        handle.write("# Seconds of each run of make test, written by dv/run_tests.py --write-times.\n"
-                     "# The runner starts the longest runs first. A run missing here counts as 60 s.\n")
-        for (name, kind), secs in sorted(results.items()):
-            handle.write(f"{name:32s} {kind:3s} {secs:8.1f}\n")
-
-
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
@@ -230,8 +209,6 @@ def main():
                         help="most jobs at once; under make -j the slots come from make")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", default="")
-    parser.add_argument("--write-times", action="store_true",
-                        help=f"write the seconds of each run to {os.path.relpath(TIMES, ROOT)}")
     parser.add_argument("--coverage", action="store_true",
                         help="instrument the Verilator runs, each writing cov/<test>.dat; "
                              "without a simulator command only the Verilator runs are made")
@@ -268,7 +245,6 @@ def main():
     global SLOTS
     SLOTS = JobSlots(args.jobs)
     results = []
-    times = read_times(TIMES)
 
     def report(test, kind, outcome):
         passed, secs, log = outcome
@@ -297,10 +273,10 @@ def main():
     def ready(job):
         return job[1] != "vl" or build_key(job[0], args) in BUILD_RESULTS
 
-    # The builds first, the top-level ones ahead, then the runs, the longest
-    # first. A Verilator run waits for its build, and the simulator runs go
-    # on meanwhile.
-    jobs.sort(key=lambda job: -times.get((job[0]["name"], job[1]), 60.0))
+    # The builds first, the top-level ones ahead, then the Verilator runs,
+    # which are the longest, then the simulator runs. A Verilator run waits
+    # for its build, and the simulator runs go on meanwhile.
+    jobs.sort(key=lambda job: job[1] != "vl")
     build_jobs = sorted(((test, "build") for test in builds.values()),
                         key=lambda job: job[0]["top"] != TOP_TESTBENCH)
     for (test, kind), outcome in SLOTS.run(work, build_jobs + jobs, width=width, ready=ready):
@@ -310,9 +286,6 @@ def main():
         passed, secs, log = outcome
         print(f"{'BUILT' if passed else 'FAIL':10s} {test['top']:28s} vl  {secs:7.1f}s  "
               f"{os.path.relpath(log, ROOT)}", flush=True)
-
-    if args.write_times:
-        write_times(TIMES, {(t["name"], k): secs for t, k, _, secs in results})
 
     passed = sum(1 for _, _, p, _ in results if p)
     failed = sum(1 for t, _, p, _ in results if not p and not t["known"])
