@@ -705,7 +705,8 @@ module mbf_tb_top
   endtask
 
   initial begin
-    bit found = 1'b1;
+    bit found;
+    found = 1'b1;
     wait (started);
     case (test_name)
       "reg_reset":       test_reg_reset();
@@ -716,7 +717,8 @@ module mbf_tb_top
   end
 
   initial begin
-    bit found = 1'b1;
+    bit found;
+    found = 1'b1;
     wait (started);
     case (test_name)
       "one_beam":       test_one_beam();
@@ -731,7 +733,8 @@ module mbf_tb_top
   end
 
   initial begin
-    bit found = 1'b1;
+    bit found;
+    found = 1'b1;
     wait (started);
     case (test_name)
       "drop_mismatch":   test_drop_mismatch();
@@ -746,7 +749,8 @@ module mbf_tb_top
   end
 
   initial begin
-    bit found = 1'b1;
+    bit found;
+    found = 1'b1;
     wait (started);
     case (test_name)
       "reset_mid":       test_reset_mid();
@@ -757,7 +761,8 @@ module mbf_tb_top
   end
 
   initial begin
-    bit found = 1'b1;
+    bit found;
+    found = 1'b1;
     wait (started);
     case (test_name)
       "scene": test_scene();
@@ -767,7 +772,8 @@ module mbf_tb_top
   end
 
   initial begin
-    bit found = 1'b1;
+    bit found;
+    found = 1'b1;
     wait (started);
     case (test_name)
       "swap_queued":       test_swap_queued();
@@ -785,7 +791,8 @@ module mbf_tb_top
   end
 
   initial begin
-    bit found = 1'b1;
+    bit found;
+    found = 1'b1;
     wait (started);
     case (test_name)
       "release": test_release();
@@ -795,7 +802,8 @@ module mbf_tb_top
   end
 
   initial begin
-    bit found = 1'b1;
+    bit found;
+    found = 1'b1;
     wait (started);
     case (test_name)
       "random": test_random();
@@ -805,7 +813,8 @@ module mbf_tb_top
   end
 
   initial begin
-    bit found = 1'b1;
+    bit found;
+    found = 1'b1;
     wait (started);
     case (test_name)
       "storm_tags":       test_storm_tags();
@@ -818,7 +827,8 @@ module mbf_tb_top
   end
 
   initial begin
-    bit found = 1'b1;
+    bit found;
+    found = 1'b1;
     wait (started);
     case (test_name)
       "trig_short_frames": test_trig_short_frames();
