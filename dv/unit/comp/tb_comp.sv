@@ -164,6 +164,7 @@ module tb_comp;
   line_tag_t input_tag = '0;
   line_tag_t pending_tag = '0;
   int        late_writes = 0;
+  int        tag_group   [LINE_TAGS];
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -211,7 +212,6 @@ module tb_comp;
   bit        held_valid = 1'b0;
   line_tag_t held_tag;
   int        group_serial = 0;
-  int        tag_group         [LINE_TAGS];
 
   function automatic longint clamp(input longint value, input longint limit, inout bit clipped);
     if (value > limit - 1) begin
