@@ -1,5 +1,5 @@
 // ============================================================================
-// mbf_delay_mul.sv : two-stage split signed multiplier
+// mbf_delay_mul.sv : pipelined signed multiplier
 // ============================================================================
 
 module mbf_delay_mul #(
@@ -15,95 +15,136 @@ module mbf_delay_mul #(
     output logic signed [P_W-1:0] o_p
 );
 
-  localparam int A_LO = A_W / 2;
-  localparam int B_LO = B_W / 2;
-  localparam int A_HI = A_W - A_LO;
-  localparam int B_HI = B_W - B_LO;
-  localparam int HALF = P_W / 2;
+  localparam int PIECE_W   = 12;
+  localparam int A_PIECES  = (A_W + PIECE_W - 1) / PIECE_W;
+  localparam int B_PIECES  = (B_W + PIECE_W - 1) / PIECE_W;
+  localparam int TERMS     = A_PIECES * B_PIECES;
+  localparam int PART_W    = 2 * PIECE_W + 2;
+  localparam int LOW_W     = P_W / 2;
+  localparam int HIGH_W    = P_W - LOW_W;
+  localparam int LOW_SUM_W = LOW_W + $clog2(TERMS);
 
-  logic signed [A_HI-1:0] a_hi;
-  logic signed [A_LO:0] a_lo;
-  logic signed [B_HI-1:0] b_hi;
-  logic signed [B_LO:0] b_lo;
+  logic signed [   A_W-1:0] a;
+  logic signed [   B_W-1:0] b;
+  logic signed [ PIECE_W:0] a_piece[A_PIECES];
+  logic signed [ PIECE_W:0] b_piece[B_PIECES];
+  logic signed [PART_W-1:0] part_r [   TERMS];
+  logic        [   P_W-1:0] term   [   TERMS];
 
-  logic signed [A_HI+B_HI-1:0] hh_r;
-  logic signed [A_HI+B_LO:0] hl_r;
-  logic signed [A_LO+B_HI:0] lh_r;
-  logic signed [A_LO+B_LO+1:0] ll_r;
-
-  logic [3:0][P_W-1:0] term;
-  logic [1:0][P_W-1:0] save_sum;
-  logic [1:0][P_W-1:0] save_carry;
-  logic [HALF:0] low;
-  logic [1:0][P_W-HALF-1:0] high;
-
-  // Operand halves, low halves zero-extended
-  assign a_hi = i_a[A_W-1:A_LO];
-  assign a_lo = $signed({1'b0, i_a[A_LO-1:0]});
-  assign b_hi = i_b[B_W-1:B_LO];
-  assign b_lo = $signed({1'b0, i_b[B_LO-1:0]});
-
-  // Partial products
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      hh_r <= a_hi * b_hi;
-      hl_r <= a_hi * b_lo;
-      lh_r <= a_lo * b_hi;
-      ll_r <= a_lo * b_lo;
-    end
-  end
-
-  // Aligned partial products
-  assign term[0] = P_W'(hh_r) <<< (A_LO + B_LO);
-  assign term[1] = P_W'(hl_r) <<< A_LO;
-  assign term[2] = P_W'(lh_r) <<< B_LO;
-  assign term[3] = P_W'(ll_r);
-
-  // Two carry-save levels
-  assign save_sum[0] = term[0] ^ term[1] ^ term[2];
-  assign save_carry[0] = ((term[0] & term[1]) | (term[0] & term[2]) | (term[1] & term[2])) << 1;
-  assign save_sum[1] = save_sum[0] ^ save_carry[0] ^ term[3];
-  assign save_carry[1] = ((save_sum[0] & save_carry[0]) | (save_sum[0] & term[3])
-                          | (save_carry[0] & term[3])) << 1;
-
-  // Carry-save result, registered before the final carry chain when the
-  // multiplier takes three stages
-  logic [P_W-1:0] add_sum;
-  logic [P_W-1:0] add_carry;
-
-  if (STAGES == 3) begin : g_save_reg
-    logic [P_W-1:0] sum_r;
-    logic [P_W-1:0] carry_r;
+  // --------------------------------------------------------------------------
+  // Operand pieces
+  // --------------------------------------------------------------------------
+  // With four stages the operands are registered at the ports, because even
+  // short products miss the clock behind a port that arrives late.
+  if (STAGES == 4) begin : g_operand_reg
+    logic signed [A_W-1:0] a_r;
+    logic signed [B_W-1:0] b_r;
 
     always_ff @(posedge i_clk) begin
       if (i_en) begin
-        sum_r   <= save_sum[1];
-        carry_r <= save_carry[1];
+        a_r <= i_a;
+        b_r <= i_b;
       end
     end
 
-    assign add_sum   = sum_r;
-    assign add_carry = carry_r;
-  end else begin : g_save_wire
-    assign add_sum   = save_sum[1];
-    assign add_carry = save_carry[1];
+    assign a = a_r;
+    assign b = b_r;
+  end else begin : g_operand_wire
+    assign a = i_a;
+    assign b = i_b;
   end
 
-  // The final carry chain is split in two halves, and the upper half is
-  // formed for both carries from the lower one, to halve its length
-  assign low = {1'b0, add_sum[HALF-1:0]} + {1'b0, add_carry[HALF-1:0]};
-  assign high[0] = add_sum[P_W-1:HALF] + add_carry[P_W-1:HALF];
-  assign high[1] = add_sum[P_W-1:HALF] + add_carry[P_W-1:HALF] + (P_W - HALF)'(1);
+  // The top piece keeps the sign and the lower pieces are zero-extended.
+  always_comb begin
+    for (int i = 0; i < A_PIECES; i++) begin
+      if (i == A_PIECES - 1) begin
+        a_piece[i] = (PIECE_W + 1)'(a >>> (i * PIECE_W));
+      end else begin
+        a_piece[i] = $signed({1'b0, a[i*PIECE_W+:PIECE_W]});
+      end
+    end
+    for (int j = 0; j < B_PIECES; j++) begin
+      if (j == B_PIECES - 1) begin
+        b_piece[j] = (PIECE_W + 1)'(b >>> (j * PIECE_W));
+      end else begin
+        b_piece[j] = $signed({1'b0, b[j*PIECE_W+:PIECE_W]});
+      end
+    end
+  end
 
+  // --------------------------------------------------------------------------
+  // Partial products
+  // --------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      o_p <= {high[low[HALF]], low[HALF-1:0]};
+      for (int i = 0; i < A_PIECES; i++) begin
+        for (int j = 0; j < B_PIECES; j++) begin
+          part_r[i*B_PIECES+j] <= a_piece[i] * b_piece[j];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < A_PIECES; i++) begin
+      for (int j = 0; j < B_PIECES; j++) begin
+        term[i*B_PIECES+j] = P_W'(part_r[i*B_PIECES+j]) << ((i + j) * PIECE_W);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sum of the partial products
+  // --------------------------------------------------------------------------
+  if (STAGES >= 3) begin : g_split
+    // The sum is split at LOW_W over two stages, so that neither stage holds
+    // a carry chain across the whole product
+    logic [LOW_SUM_W-1:0] low_sum;
+    logic [   HIGH_W-1:0] high_sum;
+    logic [LOW_SUM_W-1:0] low_r;
+    logic [   HIGH_W-1:0] high_r;
+
+    always_comb begin
+      low_sum  = '0;
+      high_sum = '0;
+      for (int t = 0; t < TERMS; t++) begin
+        low_sum  = low_sum + LOW_SUM_W'(term[t][LOW_W-1:0]);
+        high_sum = high_sum + term[t][P_W-1:LOW_W];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        low_r  <= low_sum;
+        high_r <= high_sum;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        o_p <= {high_r + HIGH_W'(low_r[LOW_SUM_W-1:LOW_W]), low_r[LOW_W-1:0]};
+      end
+    end
+  end else begin : g_whole
+    logic [P_W-1:0] sum;
+
+    always_comb begin
+      sum = '0;
+      for (int t = 0; t < TERMS; t++) begin
+        sum = sum + term[t];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        o_p <= sum;
+      end
     end
   end
 
 `ifndef SYNTHESIS
   initial begin
-    if (STAGES != 2 && STAGES != 3) $fatal(1, "mbf_delay_mul: STAGES must be 2 or 3");
+    if (STAGES < 2 || STAGES > 4) $fatal(1, "mbf_delay_mul: STAGES must be 2, 3 or 4");
   end
 `endif
 
