@@ -36,6 +36,16 @@ module mbf_delay_const
   localparam int OPS = OP_KINDS * NUM_BEAMS;
   localparam int OP_W = $clog2(OPS);
   localparam int MUL_LATENCY = 2;
+  localparam int PIECE_W = 12;
+  localparam int A_PIECES = (A_W + PIECE_W - 1) / PIECE_W;
+  localparam int B_PIECES = (B_W + PIECE_W - 1) / PIECE_W;
+  localparam int TERMS = A_PIECES * B_PIECES;
+  localparam int PART_W = 2 * PIECE_W + 2;
+  localparam int LOW_W = DOT_W / 2;
+  localparam int DOT_HIGH_W = DOT_W - LOW_W;
+  localparam int ORIGIN_HIGH_W = P_W - LOW_W;
+  localparam int DOT_LOW_SUM_W = LOW_W + $clog2(2 * TERMS + 1);
+  localparam int ORIGIN_LOW_SUM_W = LOW_W + $clog2(TERMS + 1);
   localparam int R0_W = DEPTH_INDEX_W + DEPTH_STEP_W;
 
   typedef enum logic [2:0] {
@@ -54,8 +64,6 @@ module mbf_delay_const
   logic                                    sum_valid_r;
   op_kind_e                                sum_kind_r;
   logic        [     BEAM_W-1:0]           sum_beam_r;
-  logic signed [      DOT_W-1:0]           dot_r;
-  logic signed [        P_W-1:0]           p_x_r;
   logic                                    focus_stored_r;
   logic                                    all_stored_r;
 
@@ -77,9 +85,12 @@ module mbf_delay_const
   logic signed [        A_W-1:0]           a_z;
   logic signed [        B_W-1:0]           b_x;
   logic signed [        B_W-1:0]           b_z;
-  logic signed [        P_W-1:0]           p_x;
-  logic signed [        P_W-1:0]           p_z;
+  logic signed [        A_W-1:0]           a_x_r;
+  logic signed [        A_W-1:0]           a_z_r;
+  logic signed [        B_W-1:0]           b_x_r;
+  logic signed [        B_W-1:0]           b_z_r;
   logic signed [      DOT_W-1:0]           dot;
+  logic signed [        P_W-1:0]           origin_sum;
   op_kind_e                                out_kind;
   logic        [     BEAM_W-1:0]           out_beam;
 
@@ -194,41 +205,109 @@ module mbf_delay_const
     endcase
   end
 
-  mbf_delay_mul #(
-      .A_W(A_W),
-      .B_W(B_W)
-  ) u_mul_x (
-      .i_clk(i_clk),
-      .i_en (1'b1),
-      .i_a  (a_x),
-      .i_b  (b_x),
-      .o_p  (p_x)
-  );
+  // The operands are registered after the choice, so the products start
+  // from registers
+  always_ff @(posedge i_clk) begin
+    a_x_r <= a_x;
+    b_x_r <= b_x;
+    a_z_r <= a_z;
+    b_z_r <= b_z;
+  end
 
-  mbf_delay_mul #(
-      .A_W(A_W),
-      .B_W(B_W)
-  ) u_mul_z (
-      .i_clk(i_clk),
-      .i_en (1'b1),
-      .i_a  (a_z),
-      .i_b  (b_z),
-      .o_p  (p_z)
-  );
+  // --------------------------------------------------------------------------
+  // Partial products
+  // --------------------------------------------------------------------------
+  // Both products are cut into pieces of 12 bits, the top piece signed and
+  // the others zero-extended, so that each piece's product is short.
+  function automatic logic signed [PIECE_W:0] a_piece(logic signed [A_W-1:0] value, int index);
+    if (index == A_PIECES - 1) begin
+      return (PIECE_W + 1)'(value >>> (index * PIECE_W));
+    end
+    return $signed({1'b0, value[index*PIECE_W+:PIECE_W]});
+  endfunction
+
+  function automatic logic signed [PIECE_W:0] b_piece(logic signed [B_W-1:0] value, int index);
+    if (index == B_PIECES - 1) begin
+      return (PIECE_W + 1)'(value >>> (index * PIECE_W));
+    end
+    return $signed({1'b0, value[index*PIECE_W+:PIECE_W]});
+  endfunction
+
+  logic signed [PART_W-1:0] part_x_r[TERMS];
+  logic signed [PART_W-1:0] part_z_r[TERMS];
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < A_PIECES; i++) begin
+      for (int j = 0; j < B_PIECES; j++) begin
+        part_x_r[i*B_PIECES+j] <= a_piece(a_x_r, i) * b_piece(b_x_r, j);
+        part_z_r[i*B_PIECES+j] <= a_piece(a_z_r, i) * b_piece(b_z_r, j);
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Sum register
   // --------------------------------------------------------------------------
+  // The dot product and the product of x each get their rounding term and
+  // are summed in two halves at LOW_W, which the next stage joins, so that
+  // no stage carries across the whole word.
+  logic [    DOT_W-1:0] dot_round;
+  logic [    DOT_W-1:0] dot_term    [2*TERMS];
+  logic [DOT_LOW_SUM_W-1:0] dot_low;
+  logic [   DOT_HIGH_W-1:0] dot_high;
+  logic [ORIGIN_LOW_SUM_W-1:0] origin_low;
+  logic [   ORIGIN_HIGH_W-1:0] origin_high;
+  logic [DOT_LOW_SUM_W-1:0] dot_low_r;
+  logic [   DOT_HIGH_W-1:0] dot_high_r;
+  logic [ORIGIN_LOW_SUM_W-1:0] origin_low_r;
+  logic [   ORIGIN_HIGH_W-1:0] origin_high_r;
+
   assign out_kind = op_kind_e'(pipe_op_r[MUL_LATENCY-1][OP_W-1:BEAM_W]);
   assign out_beam = pipe_op_r[MUL_LATENCY-1][BEAM_W-1:0];
-  assign dot      = DOT_W'(p_x) + DOT_W'(p_z);
+
+  always_comb begin
+    case (out_kind)
+      OP_CURVE:   dot_round = DOT_W'(64'sd1 <<< 35);
+      OP_TX_BASE: dot_round = DOT_W'(1 <<< 6);
+      default:    dot_round = DOT_W'(1 <<< 20);
+    endcase
+  end
+
+  always_comb begin
+    for (int i = 0; i < A_PIECES; i++) begin
+      for (int j = 0; j < B_PIECES; j++) begin
+        dot_term[i*B_PIECES+j]       = DOT_W'(part_x_r[i*B_PIECES+j]) << ((i + j) * PIECE_W);
+        dot_term[TERMS+i*B_PIECES+j] = DOT_W'(part_z_r[i*B_PIECES+j]) << ((i + j) * PIECE_W);
+      end
+    end
+
+    dot_low     = DOT_LOW_SUM_W'(dot_round[LOW_W-1:0]);
+    dot_high    = dot_round[DOT_W-1:LOW_W];
+    origin_low  = ORIGIN_LOW_SUM_W'(1 <<< 24);
+    origin_high = '0;
+    for (int t = 0; t < 2 * TERMS; t++) begin
+      dot_low  = dot_low + DOT_LOW_SUM_W'(dot_term[t][LOW_W-1:0]);
+      dot_high = dot_high + dot_term[t][DOT_W-1:LOW_W];
+    end
+    for (int t = 0; t < TERMS; t++) begin
+      origin_low  = origin_low + ORIGIN_LOW_SUM_W'(dot_term[t][LOW_W-1:0]);
+      origin_high = origin_high + dot_term[t][P_W-1:LOW_W];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    sum_kind_r <= out_kind;
-    sum_beam_r <= out_beam;
-    dot_r      <= dot;
-    p_x_r      <= p_x;
+    sum_kind_r    <= out_kind;
+    sum_beam_r    <= out_beam;
+    dot_low_r     <= dot_low;
+    dot_high_r    <= dot_high;
+    origin_low_r  <= origin_low;
+    origin_high_r <= origin_high;
   end
+
+  assign dot = {dot_high_r + DOT_HIGH_W'(dot_low_r[DOT_LOW_SUM_W-1:LOW_W]), dot_low_r[LOW_W-1:0]};
+  assign origin_sum = {
+    origin_high_r + ORIGIN_HIGH_W'(origin_low_r[ORIGIN_LOW_SUM_W-1:LOW_W]), origin_low_r[LOW_W-1:0]
+  };
 
   // --------------------------------------------------------------------------
   // Rounded results
@@ -237,21 +316,21 @@ module mbf_delay_const
     if (sum_valid_r) begin
       case (sum_kind_r)
         OP_FOCUS_X: begin
-          focus_x_r[sum_beam_r]  <= pos_t'((dot_r + DOT_W'(1 <<< 20)) >>> 21);
-          origin_r[sum_beam_r].x <= spos_t'((p_x_r + P_W'(1 <<< 24)) >>> 25);
+          focus_x_r[sum_beam_r]  <= pos_t'(dot >>> 21);
+          origin_r[sum_beam_r].x <= spos_t'(origin_sum >>> 25);
         end
         OP_FOCUS_Z: begin
-          focus_z_r[sum_beam_r]  <= pos_t'((dot_r + DOT_W'(1 <<< 20)) >>> 21);
-          origin_r[sum_beam_r].z <= spos_t'((p_x_r + P_W'(1 <<< 24)) >>> 25);
+          focus_z_r[sum_beam_r]  <= pos_t'(dot >>> 21);
+          origin_r[sum_beam_r].z <= spos_t'(origin_sum >>> 25);
         end
         OP_CURVE: begin
-          cq_r[sum_beam_r] <= CQ_W'((dot_r + DOT_W'(64'sd1 <<< 35)) >>> 36);
+          cq_r[sum_beam_r] <= CQ_W'(dot >>> 36);
         end
         OP_TX_BASE: begin
-          plane_t0_r[sum_beam_r] <= ttx_t'((dot_r + DOT_W'(1 <<< 6)) >>> 7);
+          plane_t0_r[sum_beam_r] <= ttx_t'(dot >>> 7);
         end
         OP_TX_STEP: begin
-          plane_step_r[sum_beam_r] <= ttx_t'((dot_r + DOT_W'(1 <<< 20)) >>> 21);
+          plane_step_r[sum_beam_r] <= ttx_t'(dot >>> 21);
         end
         default: ;
       endcase
