@@ -16,9 +16,8 @@ module mbf_delay_frac
     output quot_t o_quot
 );
 
-  localparam int PAIRS = DIV_STEPS / 2;
-  localparam int SINGLE = DIV_STEPS % 2;
-  localparam int TRIAL_W = DIV_W + 3;
+  localparam int RADIX = 1 << DIV_STEPS;
+  localparam int TRIAL_W = DIV_W + DIV_STEPS + 1;
 
   typedef logic signed [TRIAL_W-1:0] trial_t;
 
@@ -34,52 +33,28 @@ module mbf_delay_frac
   assign quot[0] = '0;
 
   for (genvar s = 0; s < DIV_STAGES; s++) begin : g_stage
-    logic [ DIV_W-1:0] divisor;
-    logic [ DIV_W-1:0] rem_nxt;
-    logic [QUOT_W-2:0] quot_nxt;
+    logic [DIV_W-1:0] divisor;
+    logic [DIV_W-1:0] rem_nxt;
+    logic [DIV_STEPS-1:0] digit;
 
     assign divisor = {distance[s], 1'b1, {DIV_FRAC{1'b0}}};
 
-    // Restoring division, the remainder stays below the divisor. Two steps
-    // at a time compare 4r with d, 2d and 3d side by side, which gives the
-    // same bits and remainder as two single steps in half the depth.
+    // One digit of DIV_STEPS quotient bits per stage. The remainder stays
+    // below the divisor, so the digit is the largest multiple that the
+    // shifted remainder covers, and every multiple is tried side by side.
+    // This gives the bits and remainder of DIV_STEPS restoring steps with
+    // one carry chain in the stage instead of one per step.
     always_comb begin
-      trial_t four;
-      trial_t minus_one;
-      trial_t minus_two;
-      trial_t minus_three;
-      logic [DIV_W:0] twice;
-      logic [DIV_W+1:0] trial;
-      rem_nxt  = rem[s];
-      quot_nxt = quot[s];
-      for (int i = 0; i < PAIRS; i++) begin
-        four        = trial_t'({rem_nxt, 2'b00});
-        minus_one   = four - trial_t'(divisor);
-        minus_two   = four - trial_t'({divisor, 1'b0});
-        minus_three = four - trial_t'(divisor) - trial_t'({divisor, 1'b0});
-        if (!minus_three[TRIAL_W-1]) begin
-          rem_nxt  = minus_three[DIV_W-1:0];
-          quot_nxt = {quot_nxt[QUOT_W-4:0], 2'b11};
-        end else if (!minus_two[TRIAL_W-1]) begin
-          rem_nxt  = minus_two[DIV_W-1:0];
-          quot_nxt = {quot_nxt[QUOT_W-4:0], 2'b10};
-        end else if (!minus_one[TRIAL_W-1]) begin
-          rem_nxt  = minus_one[DIV_W-1:0];
-          quot_nxt = {quot_nxt[QUOT_W-4:0], 2'b01};
-        end else begin
-          rem_nxt  = four[DIV_W-1:0];
-          quot_nxt = {quot_nxt[QUOT_W-4:0], 2'b00};
-        end
-      end
-      for (int i = 0; i < SINGLE; i++) begin
-        twice = {rem_nxt, 1'b0};
-        trial = {1'b0, twice} - {2'b00, divisor};
-        if (!trial[DIV_W+1]) begin
-          rem_nxt  = trial[DIV_W-1:0];
-          quot_nxt = {quot_nxt[QUOT_W-3:0], 1'b1};
-        end else begin
-          rem_nxt  = twice[DIV_W-1:0];
-          quot_nxt = {quot_nxt[QUOT_W-3:0], 1'b0};
+      trial_t shifted;
+      trial_t trial;
+      shifted = trial_t'({rem[s], DIV_STEPS'(0)});
+      rem_nxt = shifted[DIV_W-1:0];
+      digit   = '0;
+      for (int k = 1; k < RADIX; k++) begin
+        trial = shifted - trial_t'(k) * trial_t'(divisor);
+        if (!trial[TRIAL_W-1]) begin
+          rem_nxt = trial[DIV_W-1:0];
+          digit   = DIV_STEPS'(k);
         end
       end
     end
@@ -88,7 +63,7 @@ module mbf_delay_frac
       if (i_en) begin
         rem[s+1] <= rem_nxt;
         distance[s+1] <= distance[s];
-        quot[s+1] <= quot_nxt;
+        quot[s+1] <= {quot[s][QUOT_W-2-DIV_STEPS:0], digit};
       end
     end
   end
