@@ -486,6 +486,13 @@ otherwise                                      S                             D
 Then dQ' = dQ + ddQ and t' = t + tstep. The state of sample 0 is
 (E0, dQ0, D0, t0). E stays in [0, (2D + 1) 2^24) on every sample.
 
+The corrections are whole multiples of 2^24, so the 24 fractional bits of E
+and dQ only pass a carry into the whole parts. Each tracker registers the
+carry of the fractional sum of E + dQ one sample ahead, and keeps the carry of
+the fractional sum of dQ + ddQ pending until the next whole sum takes it in.
+The recurrence that must close in one cycle is then the sum of the whole
+parts and its two compares.
+
 4.5 Fraction and delay sum
 --------------------------
 
@@ -494,9 +501,9 @@ The fraction uses the residual truncated to 6 fractional bits:
    N = floor(E / 2^18),   M = (2D + 1) 2^6,   q = floor(2^10 N / M)
 
 q is formed by ten restoring division steps (three per pipeline stage, the
-last from the registered remainder). A stage takes two of its steps at once by
-comparing 4r with d, 2d and 3d, which gives the same quotient bits and
-remainder. With root(D, q) = D 2^12 + q 2^2 on the
+last from the registered remainder). A stage takes its three steps at once by
+comparing 8r with every multiple d to 7d side by side, which gives the same
+quotient bits and remainder with one carry chain per stage. With root(D, q) = D 2^12 + q 2^2 on the
 2^-12 grid, the delay of the pair is
 
    T12 = root(D, q) + root(D_tx, q_tx) + floor(t / 2^20) + 64
