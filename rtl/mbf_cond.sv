@@ -31,6 +31,10 @@ module mbf_cond
   localparam int HP_FRAC = 16;
   localparam int HP_ACC_W = ADC_W + HP_FRAC;
   localparam int HP_DIFF_W = HP_ACC_W + 1;
+  localparam int HP_SHIFT_W = 4;
+  localparam int HP_DIGIT_W = 2;
+  localparam int HP_DIGITS = HP_SHIFT_W / HP_DIGIT_W;
+  localparam int HP_DIGIT_VALUES = 2 ** HP_DIGIT_W;
 
   // The lane map is split into a selection within a group of lanes and a
   // selection of the group, each a cycle of its own.
@@ -189,20 +193,33 @@ module mbf_cond
   // ==========================================================================
   // Settings copies
   // ==========================================================================
-  // Each channel takes its own registered copy of the static settings to keep
-  // the fanout of the shift and select lines small. The copies are equal and
-  // must not be merged.
-  (* keep *) logic [NUM_CHANNELS-1:0][3:0] shift_r;
-  (* keep *) logic [NUM_CHANNELS-1:0]      bypass_r;
-  logic            [NUM_CHANNELS-1:0]      dead_r;
+  // Each channel takes its own registered copies of the static settings to
+  // keep the fanout of the select lines small. The shift is held as one-hot
+  // base-4 digits, once for the decay term and once for the input term, so
+  // that the mean loop holds no shift decode. The copies are equal and must
+  // not be merged.
+  typedef logic [HP_DIGITS-1:0][HP_DIGIT_VALUES-1:0] shift_select_t;
+
+  function automatic shift_select_t shift_select(input logic [HP_SHIFT_W-1:0] shift);
+    for (int d = 0; d < HP_DIGITS; d++) begin
+      shift_select[d] = HP_DIGIT_VALUES'(1) << shift[d*HP_DIGIT_W+:HP_DIGIT_W];
+    end
+  endfunction
+
+  (* keep *) shift_select_t [NUM_CHANNELS-1:0] decay_select_r;
+  (* keep *) shift_select_t [NUM_CHANNELS-1:0] input_select_r;
+  (* keep *) logic          [NUM_CHANNELS-1:0] bypass_r;
+  logic                     [NUM_CHANNELS-1:0] dead_r;
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      shift_r[c]  <= i_hp_shift;
-      bypass_r[c] <= i_hp_bypass;
-      dead_r[c]   <= i_dead_channels[c];
+      decay_select_r[c] <= shift_select(i_hp_shift);
+      input_select_r[c] <= shift_select(i_hp_shift);
+      bypass_r[c]       <= i_hp_bypass;
+      dead_r[c]         <= i_dead_channels[c];
     end
   end
+
   // ==========================================================================
   // High-pass
   // ==========================================================================
@@ -224,8 +241,33 @@ module mbf_cond
     logic signed [SAMPLE_W-1:0] bypassed;
 
     assign input_scaled = hp_acc_t'(signed'(map_data_r[c])) <<< HP_FRAC;
-    assign input_term = input_scaled >>> shift_r[c];
-    assign decay_term = mean_r[c] >>> shift_r[c];
+
+    // Shifts by one-hot digits, lowest digit first
+    hp_acc_t [HP_DIGITS:0] input_step;
+    hp_acc_t [HP_DIGITS:0] decay_step;
+    hp_acc_t               input_shifted;
+    hp_acc_t               decay_shifted;
+
+    // Each shift is assigned apart from its mask, because the unsigned mask
+    // in the same expression would make it a logical shift.
+    always_comb begin
+      input_step    = '0;
+      decay_step    = '0;
+      input_step[0] = input_scaled;
+      decay_step[0] = mean_r[c];
+      for (int d = 0; d < HP_DIGITS; d++) begin
+        for (int v = 0; v < HP_DIGIT_VALUES; v++) begin
+          input_shifted = input_step[d] >>> (v << (d * HP_DIGIT_W));
+          decay_shifted = decay_step[d] >>> (v << (d * HP_DIGIT_W));
+          input_step[d+1] = input_step[d+1] | ({HP_ACC_W{input_select_r[c][d][v]}} & input_shifted);
+          decay_step[d+1] = decay_step[d+1] | ({HP_ACC_W{decay_select_r[c][d][v]}} & decay_shifted);
+        end
+      end
+    end
+
+    assign input_term = input_step[HP_DIGITS];
+    assign decay_term = decay_step[HP_DIGITS];
+
     assign mean_nxt[c] = mean_r[c] - decay_term + input_term;
 
     // Round half up. The difference of two 14-bit values always fits SAMPLE_W.
@@ -293,6 +335,14 @@ module mbf_cond
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         map_valid_r |-> (g_channel[c].difference[HP_DIFF_W-1:HP_FRAC+SAMPLE_W-1] == '0)
                      || (g_channel[c].difference[HP_DIFF_W-1:HP_FRAC+SAMPLE_W-1] == '1));
+
+    for (genvar d = 0; d < HP_DIGITS; d++) begin : g_digit
+      a_shift_digit :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(decay_select_r[c][d]));
+    end
+
+    a_shift_copies :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) input_select_r[c] == decay_select_r[c]);
 
     a_dead_zero :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid_r && $past(
