@@ -279,7 +279,7 @@ module mbf_bfilt
           .i_clk(i_clk),
           .i_rst_n(i_rst_n),
           .i_sample(sample),
-          .i_start(line_start),
+          .i_start_ahead(in_marker_r[CTRL_STAGE-1].start),
           .i_strobe(strobe),
           .i_first(first),
           .i_decim(decim4_r),

@@ -15,7 +15,7 @@ module mbf_cic
     input  logic                      i_rst_n,
     // Input rate
     input  logic                      i_sample,
-    input  logic                      i_start,
+    input  logic                      i_start_ahead,
     input  logic                      i_strobe,
     input  logic                      i_first,
     input  logic        [DECIM_W-1:0] i_decim,
@@ -57,8 +57,14 @@ module mbf_cic
   // holds.
   localparam int LAST = 2 * ORDER - 1;
 
+  // The start flag comes a cycle ahead of its sample and is held once per
+  // group of START_GROUP_W bits of each integrator, so that each copy clears
+  // a few bits of the old sum. The copies are equal and must not be merged.
+  localparam int START_GROUP_W = 8;
+  localparam int START_COPIES = (STATE_W + START_GROUP_W - 1) / START_GROUP_W;
+
   logic [ORDER-1:1] sample_r;
-  logic [ORDER-1:1] start_r;
+  (* keep *) logic [ORDER-1:0][START_COPIES-1:0] start_r;
   logic [LAST:1] strobe_r;
   logic [LAST:1] first_r;
   logic [DECIM_W-1:0] decim_r[1:LAST];
@@ -71,7 +77,7 @@ module mbf_cic
       first_r  <= '0;
     end else begin
       sample_r <= {sample_r[ORDER-2:1], i_sample};
-      start_r  <= {start_r[ORDER-2:1], i_start};
+      start_r  <= {start_r[ORDER-2:0], {START_COPIES{i_start_ahead}}};
       strobe_r <= {strobe_r[LAST-1:1], i_sample && i_strobe};
       first_r  <= {first_r[LAST-1:1], i_first};
     end
@@ -90,13 +96,11 @@ module mbf_cic
   // The sums wrap modulo 2^STATE_W, one bit above the CIC growth so that the
   // rounding offset added in the comb cannot wrap.
   logic [ORDER-1:0] integ_sample;
-  logic [ORDER-1:0] integ_start;
   logic [STATE_W-1:0] integ_r[ORDER];
   logic [STATE_W-1:0] integ_in[ORDER];
   logic [STATE_W-1:0] integ_old[ORDER];
 
   assign integ_sample = {sample_r, i_sample};
-  assign integ_start  = {start_r, i_start};
 
   always_comb begin
     integ_in[0] = STATE_W'(i_data);
@@ -104,7 +108,9 @@ module mbf_cic
       integ_in[k] = integ_r[k-1];
     end
     for (int k = 0; k < ORDER; k++) begin
-      integ_old[k] = integ_start[k] ? '0 : integ_r[k];
+      for (int i = 0; i < STATE_W; i++) begin
+        integ_old[k][i] = integ_r[k][i] && !start_r[k][i/START_GROUP_W];
+      end
     end
   end
 
@@ -164,6 +170,13 @@ module mbf_cic
   initial begin
     assert (CIC_LATENCY == 2 * ORDER)
     else $error("mbf_cic: CIC_LATENCY is %0d, the stages take %0d", CIC_LATENCY, 2 * ORDER);
+  end
+
+  // The copies of each start flag are equal
+  for (genvar k = 0; k < ORDER; k++) begin : g_check
+    a_start_copies :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (start_r[k] == '0) || (start_r[k] == '1));
   end
 
   // The normalized value fits OUT_W for every decimation
