@@ -57,29 +57,33 @@ module mbf_cic
   // holds.
   localparam int LAST = 2 * ORDER - 1;
 
-  // The start flag comes a cycle ahead of its sample and is held once per
-  // group of START_GROUP_W bits of each integrator, so that each copy clears
-  // a few bits of the old sum. The copies are equal and must not be merged.
-  localparam int START_GROUP_W = 8;
-  localparam int START_COPIES = (STATE_W + START_GROUP_W - 1) / START_GROUP_W;
+  // The start flag comes a cycle ahead of its sample. It and the first flag
+  // of each comb stage are held once per group of CLEAR_GROUP_W bits, so that
+  // each copy clears a few bits of an old sum. The copies are equal and must
+  // not be merged.
+  localparam int CLEAR_GROUP_W = 8;
+  localparam int CLEAR_COPIES = (STATE_W + CLEAR_GROUP_W - 1) / CLEAR_GROUP_W;
 
   logic [ORDER-1:1] sample_r;
-  (* keep *) logic [ORDER-1:0][START_COPIES-1:0] start_r;
+  (* keep *) logic [ORDER-1:0][CLEAR_COPIES-1:0] start_r;
   logic [LAST:1] strobe_r;
-  logic [LAST:1] first_r;
+  logic [ORDER-1:1] first_r;
+  (* keep *) logic [ORDER-1:0][CLEAR_COPIES-1:0] comb_first_r;
   logic [DECIM_W-1:0] decim_r[1:LAST];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sample_r <= '0;
-      start_r  <= '0;
-      strobe_r <= '0;
-      first_r  <= '0;
+      start_r      <= '0;
+      strobe_r     <= '0;
+      first_r      <= '0;
+      comb_first_r <= '0;
     end else begin
-      sample_r <= {sample_r[ORDER-2:1], i_sample};
-      start_r  <= {start_r[ORDER-2:0], {START_COPIES{i_start_ahead}}};
-      strobe_r <= {strobe_r[LAST-1:1], i_sample && i_strobe};
-      first_r  <= {first_r[LAST-1:1], i_first};
+      sample_r     <= {sample_r[ORDER-2:1], i_sample};
+      start_r      <= {start_r[ORDER-2:0], {CLEAR_COPIES{i_start_ahead}}};
+      strobe_r     <= {strobe_r[LAST-1:1], i_sample && i_strobe};
+      first_r      <= {first_r[ORDER-2:1], i_first};
+      comb_first_r <= {comb_first_r[ORDER-2:0], {CLEAR_COPIES{first_r[ORDER-1]}}};
     end
   end
 
@@ -109,7 +113,7 @@ module mbf_cic
     end
     for (int k = 0; k < ORDER; k++) begin
       for (int i = 0; i < STATE_W; i++) begin
-        integ_old[k][i] = integ_r[k][i] && !start_r[k][i/START_GROUP_W];
+        integ_old[k][i] = integ_r[k][i] && !start_r[k][i/CLEAR_GROUP_W];
       end
     end
   end
@@ -126,15 +130,18 @@ module mbf_cic
   // Comb section at the decimated rate
   // --------------------------------------------------------------------------
   // The last stage also adds the rounding offset 2^(shift-1) of the
-  // normalization.
+  // normalization. The offset is formed a cycle ahead from the decimation of
+  // the stage before, which equals decim_r[LAST] in the cycle that uses it.
   logic [STATE_W-1:0] comb_delay_r [ORDER];
   logic [STATE_W-1:0] comb_diff_r  [ORDER];
   logic [STATE_W-1:0] comb_in      [ORDER];
   logic [STATE_W-1:0] comb_old     [ORDER];
-  logic [STATE_W-1:0] comb_offset;
+  logic [STATE_W-1:0] comb_offset_r;
   logic [DECIM_W-1:0] norm_decim_r;
 
-  assign comb_offset = STATE_W'(1) << (norm_shift(decim_r[LAST]) - 5'd1);
+  always_ff @(posedge i_clk) begin
+    comb_offset_r <= STATE_W'(1) << (norm_shift(decim_r[LAST-1]) - 5'd1);
+  end
 
   always_comb begin
     comb_in[0] = integ_r[ORDER-1];
@@ -142,7 +149,9 @@ module mbf_cic
       comb_in[k] = comb_diff_r[k-1];
     end
     for (int k = 0; k < ORDER; k++) begin
-      comb_old[k] = first_r[ORDER+k] ? '0 : comb_delay_r[k];
+      for (int i = 0; i < STATE_W; i++) begin
+        comb_old[k][i] = comb_delay_r[k][i] && !comb_first_r[k][i/CLEAR_GROUP_W];
+      end
     end
   end
 
@@ -150,7 +159,7 @@ module mbf_cic
     for (int k = 0; k < ORDER; k++) begin
       if (strobe_r[ORDER+k]) begin
         comb_delay_r[k] <= comb_in[k];
-        comb_diff_r[k]  <= comb_in[k] - comb_old[k] + ((k == ORDER - 1) ? comb_offset : '0);
+        comb_diff_r[k]  <= comb_in[k] - comb_old[k] + ((k == ORDER - 1) ? comb_offset_r : '0);
       end
     end
     if (strobe_r[LAST]) begin
@@ -172,12 +181,20 @@ module mbf_cic
     else $error("mbf_cic: CIC_LATENCY is %0d, the stages take %0d", CIC_LATENCY, 2 * ORDER);
   end
 
-  // The copies of each start flag are equal
+  // The copies of each flag are equal
   for (genvar k = 0; k < ORDER; k++) begin : g_check
     a_start_copies :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (start_r[k] == '0) || (start_r[k] == '1));
+
+    a_first_copies :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (comb_first_r[k] == '0) || (comb_first_r[k] == '1));
   end
+
+  a_comb_offset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      comb_offset_r == STATE_W'(1) << (norm_shift(decim_r[LAST]) - 5'd1));
 
   // The normalized value fits OUT_W for every decimation
   a_norm_range :
