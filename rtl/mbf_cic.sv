@@ -73,7 +73,7 @@ module mbf_cic
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sample_r <= '0;
+      sample_r     <= '0;
       start_r      <= '0;
       strobe_r     <= '0;
       first_r      <= '0;
