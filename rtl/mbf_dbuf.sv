@@ -152,7 +152,6 @@ module mbf_dbuf
 
   logic                          capture_valid_r;
   logic                          capture_new_r;
-  logic                          next_valid_r;
   timestamp_t                    capture_ts_r;
   ptr_t       [NUM_CHANNELS-1:0] capture_base_r;
 
@@ -181,46 +180,92 @@ module mbf_dbuf
   end
 
   // ==========================================================================
-  // Next-line capture
+  // Preload register
   // ==========================================================================
-  // The bases come from the preload port. A start beat that finds no capture
-  // of its own line supplies them from the front instead.
+  // The preload port is registered before any use, and each channel keeps
+  // only the lowest of its four pointers. Each ring group holds its own copy
+  // of the valid bit for the capture multiplexers, so no single register
+  // drives the choice across all channels.
   function automatic ptr_t lower(ptr_t first, ptr_t second);
     return (first < second) ? first : second;
   endfunction
 
-  logic                                         capture;
-  timestamp_t                                   capture_ts;
-  ptr_t       [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] capture_ptr;
+  function automatic ptr_t lowest(ptr_t [NUM_BEAMS-1:0] ptr);
+    return lower(lower(ptr[0], ptr[1]), lower(ptr[2], ptr[3]));
+  endfunction
 
-  assign capture     = i_next_valid || unmatched_start;
-  assign capture_ts  = i_next_valid ? i_next_ts : i_line_ts;
-  assign capture_ptr = i_next_valid ? i_next_ptr : i_ptr;
+  logic                                 preload_valid_r;
+  logic                                 preload_last_r;
+  timestamp_t                           preload_ts_r;
+  ptr_t       [NUM_CHANNELS-1:0]        preload_base_r;
+  (* keep *)logic       [RING_GROUPS-1:0] preload_select_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      preload_valid_r  <= 1'b0;
+      preload_last_r   <= 1'b0;
+      preload_select_r <= '0;
+    end else begin
+      preload_valid_r  <= i_next_valid;
+      preload_last_r   <= preload_valid_r;
+      preload_select_r <= {RING_GROUPS{i_next_valid}};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    preload_ts_r <= i_next_ts;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      preload_base_r[c] <= lowest(i_next_ptr[c]);
+    end
+  end
+
+  // ==========================================================================
+  // Next-line capture
+  // ==========================================================================
+  // The bases come from the preload register. A start beat that finds no
+  // capture of its own line supplies them from the front instead.
+  logic                          capture;
+  timestamp_t                    capture_ts;
+  logic       [ RING_GROUPS-1:0] capture_group;
+  ptr_t       [NUM_CHANNELS-1:0] capture_base;
+
+  assign capture    = preload_valid_r || unmatched_start;
+  assign capture_ts = preload_valid_r ? preload_ts_r : i_line_ts;
+
+  for (genvar g = 0; g < RING_GROUPS; g++) begin : g_capture_group
+    assign capture_group[g] = preload_select_r[g] || unmatched_start;
+
+    for (genvar c = g * RING_GROUP_CHANNELS; c < (g + 1) * RING_GROUP_CHANNELS; c++) begin : g_base
+      assign capture_base[c] = preload_select_r[g] ? preload_base_r[c] : lowest(i_ptr[c]);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       capture_valid_r <= 1'b0;
       capture_new_r   <= 1'b0;
-      next_valid_r    <= 1'b0;
     end else begin
       if (capture) begin
         capture_valid_r <= 1'b1;
       end
-      if (i_next_valid && !next_valid_r) begin
+      if (preload_valid_r && !preload_last_r) begin
         capture_new_r <= 1'b1;
       end else if (restart) begin
         capture_new_r <= 1'b0;
       end
-      next_valid_r <= i_next_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (capture) begin
       capture_ts_r <= capture_ts;
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        capture_base_r[c] <= lower(lower(capture_ptr[c][0], capture_ptr[c][1]),
-                                   lower(capture_ptr[c][2], capture_ptr[c][3]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (capture_group[c/RING_GROUP_CHANNELS]) begin
+        capture_base_r[c] <= capture_base[c];
       end
     end
   end
@@ -539,6 +584,10 @@ module mbf_dbuf
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (copy_fill_r[g] == ring_fill_r) && (copy_fill_nxt[g] == ring_fill_nxt));
   end
+
+  a_preload_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      preload_select_r == {RING_GROUPS{preload_valid_r}});
 
   a_pending_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit && pending_r |-> write);
