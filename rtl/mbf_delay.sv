@@ -6,6 +6,7 @@ module mbf_delay
   import mbf_pkg::*;
   import mbf_delay_pkg::*;
 #(
+    parameter bit HAS_TAP     = 1'b1,
     parameter bit HAS_WAVE_TX = 1'b1
 ) (
     input  logic                                               i_clk,
@@ -213,6 +214,9 @@ module mbf_delay
     end
     if (setup_state_r == SU_DECODE) begin
       entry_r <= fill_unused_beams(decode_line_entry(words_r));
+      if (!HAS_TAP) begin
+        entry_r.out_mode <= OUT_BEAM;
+      end
     end
   end
 
@@ -430,26 +434,30 @@ module mbf_delay
   // ==========================================================================
   // Next line preload
   // ==========================================================================
+  // A tap line reads every channel from its start sample. The choice is made
+  // as each channel's pointers are written, so the port is a plain register.
   ptr_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] next_ptr_r;
+  ptr_t [   NUM_BEAMS-1:0]                next_ptr_nxt;
+
+  for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_next_ptr
+    if (HAS_TAP) begin : g_tap
+      assign next_ptr_nxt[b] = (entry_r.out_mode == OUT_TAP) ? ptr_t'(entry_r.start_sample)
+                                                              : res_ptr[b];
+    end else begin : g_beam
+      assign next_ptr_nxt[b] = res_ptr[b];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (res_valid && !res_source) begin
-      next_ptr_r[res_channel] <= res_ptr;
+      next_ptr_r[res_channel] <= next_ptr_nxt;
     end
   end
 
   assign o_next_valid = (shadow_state_r == SH_READY || shadow_state_r == SH_LOADED)
                         && !shadow_req_r.token;
-  assign o_next_ts = shadow_req_r.timestamp;
-
-  always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      for (int b = 0; b < NUM_BEAMS; b++) begin
-        o_next_ptr[c][b] = (entry_r.out_mode == OUT_TAP) ? ptr_t'(entry_r.start_sample)
-                                                          : next_ptr_r[c][b];
-      end
-    end
-  end
+  assign o_next_ts    = shadow_req_r.timestamp;
+  assign o_next_ptr   = next_ptr_r;
 
   // ==========================================================================
   // Running line
