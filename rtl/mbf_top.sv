@@ -345,6 +345,7 @@ module mbf_top
   assign advance = front_valid && dbuf_ready && apod_ready;
 
   mbf_delay #(
+      .HAS_TAP    (HAS_TAP),
       .HAS_WAVE_TX(HAS_WAVE_TX)
   ) u_delay (
       .i_clk              (i_clk),
