@@ -1316,11 +1316,11 @@ def walk(block, triggers, build):
 # ----------------------------------------------------------------------------
 
 FIRING_QUEUE   = 4
-MIN_INTERVAL   = 144          # shortest firing interval of a short line
-SWITCH_MAX     = 16           # cycles a line switch may lose
-COND_LATENCY   = 4            # ADC pins to the delay buffer's input
-SETUP_MIN      = 120          # below the 126-cycle setup with every read granted at once
 SETUP_TIME     = 126          # leaving the queue to setup done
+SWITCH_MAX     = 16           # cycles a line switch may lose
+MIN_INTERVAL   = 1 + SETUP_TIME + SWITCH_MAX + 1   # shortest firing interval of a short line
+COND_LATENCY   = 4            # ADC pins to the delay buffer's input
+SETUP_MIN      = 120          # below SETUP_TIME with every read granted at once
 SETUP_MAX      = 128          # setup budget of the delay engine, margin of the firing plans
 LOAD_MAX       = 31           # ADC pins of the newest needed sample to its beat, at most
 INTAKE         = 20
@@ -1347,7 +1347,7 @@ class Undecided(ValueError):
 
 def min_interval(length):
     """Firing interval after a line of this length at which no line drops."""
-    return max(length + 16, MIN_INTERVAL)
+    return max(length + SWITCH_MAX, MIN_INTERVAL)
 
 
 @dataclass
