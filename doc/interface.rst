@@ -249,6 +249,13 @@ k > 0                       t(k) + 31, and the cycle after output sample k - 1
 The cycles from e to the first output sample, less one, are lost at the line
 switch. A switch therefore loses at most 16 cycles.
 
+The delay buffer registers the next line's pointers before it uses them, so
+its window restarts at the earliest two cycles after the setup is done, or in
+the cycle in which the last output sample of the line ahead is taken if that
+is later. The line's first output sample reaches the front no earlier than
+six cycles after the setup is done, and the 17 cycles after e include the
+restart and the load of the window.
+
 Consider two lines, the second waiting in the firing queue while the first
 runs, with no output sample of either line waiting for data. The second line
 leaves the queue one cycle after the first line's first output sample and is
