@@ -454,6 +454,15 @@ module mbf_delay
   // ==========================================================================
   // Running line
   // ==========================================================================
+  // The transmit time runs in two halves. The low half's carry is registered
+  // and enters the high half one step later, which keeps the carry chain in
+  // the loop short while the late enable selects its result.
+  localparam int TTX_LOW_W = 25;
+  localparam int TTX_HIGH_W = TTX_W - TTX_LOW_W;
+
+  typedef logic [TTX_LOW_W-1:0] ttx_low_t;
+  typedef logic [TTX_HIGH_W-1:0] ttx_high_t;
+
   beat_t        [       BEAT_STAGES:1]                beat_r;
   logic                                               en;
   logic                                               emit;
@@ -472,7 +481,9 @@ module mbf_delay
   logic                                               run_diverging_r;
   logic         [NUM_TAP_CHANNELS-1:0][CHANNEL_W-1:0] run_taps_r;
   ddiff_t       [       NUM_BEAMS-1:0]                run_ddiff_r;
-  ttx_t         [       NUM_BEAMS-1:0]                run_t_r;
+  ttx_low_t     [       NUM_BEAMS-1:0]                run_t_low_r;
+  ttx_high_t    [       NUM_BEAMS-1:0]                run_t_high_r;
+  logic         [       NUM_BEAMS-1:0]                run_t_carry_r;
   ttx_t         [       NUM_BEAMS-1:0]                run_tstep_r;
   beat_t                                              beat_new;
 
@@ -511,14 +522,19 @@ module mbf_delay
       run_taps_r      <= entry_r.tap_channels;
       for (int b = 0; b < NUM_BEAMS; b++) begin
         run_ddiff_r[b] <= {curve[b], 1'b0};
-        run_t_r[b]     <= tx_t0[b];
-        run_tstep_r[b] <= tx_step[b];
+        run_t_low_r[b]   <= tx_t0[b][TTX_LOW_W-1:0];
+        run_t_high_r[b]  <= tx_t0[b][TTX_W-1:TTX_LOW_W];
+        run_t_carry_r[b] <= 1'b0;
+        run_tstep_r[b]   <= tx_step[b];
       end
     end else if (step) begin
       run_k_r     <= run_k_r + line_len_t'(1);
       run_depth_r <= run_depth_r + depth_index_t'(1);
       for (int b = 0; b < NUM_BEAMS; b++) begin
-        run_t_r[b] <= run_t_r[b] + run_tstep_r[b];
+        {run_t_carry_r[b], run_t_low_r[b]} <= (TTX_LOW_W + 1)'(run_t_low_r[b])
+            + (TTX_LOW_W + 1)'(run_tstep_r[b][TTX_LOW_W-1:0]);
+        run_t_high_r[b] <= run_t_high_r[b] + run_tstep_r[b][TTX_W-1:TTX_LOW_W]
+            + ttx_high_t'(run_t_carry_r[b]);
       end
     end
   end
@@ -559,7 +575,8 @@ module mbf_delay
   always_ff @(posedge i_clk) begin
     if (en) begin
       for (int b = 0; b < NUM_BEAMS; b++) begin
-        lin_r[1][b] <= lin_bias(run_t_r[b]);
+        lin_r[1][b] <= lin_bias(ttx_t'({run_t_high_r[b] + ttx_high_t'(run_t_carry_r[b]),
+                                        run_t_low_r[b]}));
       end
       for (int s = 2; s <= DIV_STAGES; s++) begin
         lin_r[s] <= lin_r[s-1];
