@@ -390,7 +390,7 @@ module mbf_scoreboard
     int     last_length = -1;
     foreach (triggers[t]) begin
       if (rejected[t] || !triggers[t].result.accepted) continue;
-      if (last_length >= 0 && triggers[t].sample - last_sample < ((last_length + 16 > 144) ? longint'(last_length + 16) : 144)) begin
+      if (last_length >= 0 && triggers[t].sample - last_sample < min_interval(last_length)) begin
         return 1'b1;
       end
       last_sample = triggers[t].sample;
@@ -717,8 +717,7 @@ module mbf_scoreboard
     foreach (scan_triggers[t]) begin
       bit is_early = 1'b0;
       if (scan_triggers[t].line && !scan_triggers[t].rejected) begin
-        longint legal = longint'(last_length + 16);
-        if (legal < 144) legal = 144;
+        longint legal = min_interval(last_length);
         is_early = last_length >= 0 && scan_triggers[t].sample - last_sample < legal;
         last_sample = scan_triggers[t].sample;
         last_length = (scan_triggers[t].length == 0) ? 1 : scan_triggers[t].length;

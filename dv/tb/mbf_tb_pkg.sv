@@ -13,6 +13,22 @@ package mbf_tb_pkg;
   localparam real SAMPLE_RATE_HZ = 64.0e6;
 
   // --------------------------------------------------------------------------
+  // Line timing, cycles
+  // --------------------------------------------------------------------------
+  // A line is set up TIMING_SETUP cycles after it leaves the firing queue and
+  // loses at most TIMING_SWITCH cycles at the switch. Its first output sample
+  // waits at most TIMING_LOAD cycles for its newest sample.
+  localparam int TIMING_SETUP = 126;
+  localparam int TIMING_SWITCH = 16;
+  localparam int TIMING_LOAD = 31;
+  localparam int TIMING_MIN_INTERVAL = 1 + TIMING_SETUP + TIMING_SWITCH + 1;
+
+  function automatic longint min_interval(int length);
+    return (length + TIMING_SWITCH > TIMING_MIN_INTERVAL) ? longint'(length + TIMING_SWITCH)
+                                                          : longint'(TIMING_MIN_INTERVAL);
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Error count
   // --------------------------------------------------------------------------
   // Every checker reports through here, so a test cannot print PASS after an

@@ -3,8 +3,8 @@
 // ============================================================================
 
 localparam int INTERVAL_LEAVE_CYCLES = 1;
-localparam int INTERVAL_SETUP_CYCLES = 126;
-localparam int INTERVAL_SWITCH_CYCLES = 16;
+localparam int INTERVAL_SETUP_CYCLES = TIMING_SETUP;
+localparam int INTERVAL_SWITCH_CYCLES = TIMING_SWITCH;
 localparam int INTERVAL_LINES = 16;
 localparam int INTERVAL_DEEP_START = 160;
 localparam int INTERVAL_NEAR_START = 24;
