@@ -671,6 +671,7 @@ module mbf_tb_top
   `include "mbf_test_drain.svh"
   `include "mbf_test_overrange.svh"
   `include "mbf_test_rules.svh"
+  `include "mbf_test_switch.svh"
 
   // --------------------------------------------------------------------------
   // Test selection
@@ -678,7 +679,7 @@ module mbf_tb_top
   // Every group of tests waits in its own process. Verilator copies each task
   // into every process that calls it, so one dispatching process grew into a
   // single C++ function too large to compile.
-  localparam int NUM_GROUPS = 17;
+  localparam int NUM_GROUPS = 18;
 
   bit started = 1'b0;
   int declined = 0;
@@ -888,6 +889,13 @@ module mbf_tb_top
     bit found;
     wait (started);
     run_rules_test(test_name, found);
+    conclude(found);
+  end
+
+  initial begin
+    bit found;
+    wait (started);
+    run_switch_test(test_name, found);
     conclude(found);
   end
 
