@@ -1316,19 +1316,20 @@ def walk(block, triggers, build):
 # ----------------------------------------------------------------------------
 
 FIRING_QUEUE   = 4
-MIN_INTERVAL   = 144          # shortest firing interval of a short line
-SWITCH_MAX     = 16           # cycles a line switch may lose
-COND_LATENCY   = 4            # ADC pins to the delay buffer's input
-SETUP_MIN      = 120          # below the 126-cycle setup with every read granted at once
 SETUP_TIME     = 126          # leaving the queue to setup done
+SWITCH_MAX     = 16           # cycles a line switch may lose
+MIN_INTERVAL   = 1 + SETUP_TIME + SWITCH_MAX + 1    # shortest firing interval of a short line
+COND_LATENCY   = 4            # ADC pins to the delay buffer's input
+SETUP_MIN      = 120          # below the setup time with every read granted at once
 SETUP_MAX      = 128          # setup budget of the delay engine, margin of the firing plans
 LOAD_MAX       = 31           # ADC pins of the newest needed sample to its beat, at most
 INTAKE         = 20
 SPACED_MIN     = 2            # triggers this far apart never find the intake full
 SETUP_READS    = 16           # consecutive line-table reads of a setup, no decision then
+GEOMETRY_READS = 64           # consecutive geometry reads of a setup
 SETUP_RESUME   = 4            # cycles from a setup's last read to the next decision, at most
 RESTART_WAIT   = 2            # cycles a restart may add to the next decision
-SETUP_READ_LAG = 46           # first setup read after leaving the queue, at the latest
+SETUP_READ_LAG = SETUP_TIME - SETUP_READS - GEOMETRY_READS   # first setup read, at the latest
 LAG_KEPT       = 2040         # a needed sample this old or younger is never lost
 LAG_LOST       = 2088         # older at a line's first sample is always lost, counted at the buffer
 REJECTS_MAX    = 65535

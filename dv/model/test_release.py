@@ -223,8 +223,17 @@ def test_slot_end_gives_overflow_delay_and_compound(scene):
 # Firing interval
 # ----------------------------------------------------------------------------
 
-@pytest.mark.parametrize("length,interval", [(1, 144), (16, 144), (64, 144), (125, 144),
-                                             (128, 144), (129, 145), (256, 272)])
+KNEE = bm.MIN_INTERVAL - bm.SWITCH_MAX
+
+
+def test_min_interval_follows_setup_and_switch():
+    assert bm.MIN_INTERVAL == 1 + bm.SETUP_TIME + bm.SWITCH_MAX + 1
+
+
+@pytest.mark.parametrize("length,interval", [
+    (1, bm.MIN_INTERVAL), (16, bm.MIN_INTERVAL), (64, bm.MIN_INTERVAL),
+    (KNEE - 3, bm.MIN_INTERVAL), (KNEE, bm.MIN_INTERVAL), (KNEE + 1, bm.MIN_INTERVAL + 1),
+    (256, 256 + bm.SWITCH_MAX)])
 def test_min_interval(length, interval):
     assert bm.min_interval(length) == interval
 
@@ -232,14 +241,14 @@ def test_min_interval(length, interval):
 def test_short_lines_at_min_interval_complete(scene):
     descriptors, times = rel.zero_run(scene, rel.short_lines(scene))
     assert all(d.state == 2 for d in descriptors) and len(descriptors) == 100
-    assert set(np.diff(times)) == {144}
+    assert set(np.diff(times)) == {bm.MIN_INTERVAL}
     assert not any(d.flags & bm.FLAG_EARLY for d in descriptors)
 
 
-def test_short_line_within_144_cycles_is_early(scene):
+def test_short_line_within_min_interval_is_early(scene):
     short = replace(rel.templates(scene)[0], length=64)
     shots = [rel.Shot(replace(short), 0), rel.Shot(replace(short), 0, gap=100),
-             rel.Shot(replace(short), 0, gap=144)]
+             rel.Shot(replace(short), 0, gap=bm.MIN_INTERVAL)]
     descriptors, _ = rel.zero_run(scene, shots)
     assert [d.state for d in descriptors] == [2, 2, 2]
     assert [bool(d.flags & bm.FLAG_EARLY) for d in descriptors] == [False, True, False]
@@ -263,7 +272,7 @@ def test_first_beat_may_follow_setup_and_switch(scene):
     assert second.leave[0] == first.start[0] + 1
     assert second.start[1] >= first.end[1] + bm.SWITCH_MAX + 1
 
-    # A queued line's first beat is at most 1 + 126 + 17 cycles behind the
+    # A queued line's first beat is at most 1 + SETUP_TIME + SWITCH_MAX + 1 cycles behind the
     # first beat of the line ahead, the shortest firing interval.
     assert second.leave[1] == first.start[1] + 1
     assert second.start[1] - first.start[1] == 1 + bm.SETUP_TIME + bm.SWITCH_MAX + 1
