@@ -221,11 +221,12 @@ Triggers while the block is disabled are ignored and yield no descriptor.
 
 The front produces at most one output sample per cycle. A line leaves the
 firing queue at the earliest in the cycle after the first output sample of
-the line ahead of it is taken at the front. Setup reads take the line table
-ahead of the sequencer and the register bus, and the geometry memory ahead of
-the register bus, so every setup read is granted in its request cycle at any
-trigger rate. The setup of a line that leaves the queue in cycle a is
-therefore done in cycle a + 126.
+the line ahead of it is taken at the front, and no later than the cycle after
+both that sample and the line's own decision (section 6.1). Setup reads take
+the line table ahead of the sequencer and the register bus, and the geometry
+memory ahead of the register bus, so every setup read is granted in its
+request cycle at any trigger rate. The setup of a line that leaves the queue
+in cycle a is therefore done in cycle a + 126.
 
 On a beam line a pair is needed when it is weighted, and on a tap line the
 needed pairs are beam 0 of the four tap channels. Within a line the front
