@@ -1348,7 +1348,7 @@ class Undecided(ValueError):
 
 def min_interval(length):
     """Firing interval after a line of this length at which no line drops."""
-    return max(length + 16, MIN_INTERVAL)
+    return max(length + SWITCH_MAX, MIN_INTERVAL)
 
 
 @dataclass
