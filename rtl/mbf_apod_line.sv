@@ -47,6 +47,7 @@ module mbf_apod_line
   logic       [   COUNT_W-1:0] count_r;
   logic                        ready_r;
   logic       [   DEPTH_W-1:0] depth_r;
+  logic       [DEPTH_STEP_W-1:0] depth_step_r;
   logic       [RADICAND_W-1:0] radicand_r;
   logic       [     REM_W-1:0] remainder_r;
   logic       [    ROOT_W-1:0] root_r;
@@ -84,6 +85,7 @@ module mbf_apod_line
       count_r     <= '0;
       ready_r     <= 1'b0;
       depth_r     <= '0;
+      depth_step_r <= '0;
       radicand_r  <= '0;
       remainder_r <= '0;
       root_r      <= '0;
@@ -100,6 +102,7 @@ module mbf_apod_line
       count_r <= count_r + 1'b1;
       if (count_r == '0) begin
         depth_r     <= i_start * i_step;
+        depth_step_r <= i_step;
         radicand_r  <= (RADICAND_W'(1) << 24) - RADICAND_W'(i_cos) * RADICAND_W'(i_cos);
         remainder_r <= '0;
         root_r      <= '0;
@@ -130,51 +133,105 @@ module mbf_apod_line
   // --------------------------------------------------------------------------
   // Zone-0 focus offset and focus step per zone, one beam per cycle
   // --------------------------------------------------------------------------
-  // The products of one beam are registered here and written into the output
-  // registers a cycle later, because those outputs drive the pairs of the
-  // acceptance unit across the block. The last beam is written at count 5,
-  // two cycles before ready rises.
-  logic signed [OFFSET_PRODUCT_W-1:0] offset_x;
-  logic signed [OFFSET_PRODUCT_W-1:0] offset_z;
-  logic signed [  STEP_PRODUCT_W-1:0] step_x;
-  logic signed [  STEP_PRODUCT_W-1:0] step_z;
-  logic        [        OFFSET_W-1:0] offset_x_r;
-  logic        [        OFFSET_W-1:0] offset_z_r;
-  logic        [          STEP_W-1:0] step_x_r;
-  logic        [          STEP_W-1:0] step_z_r;
-  logic                               write_r;
-  logic        [          BEAM_W-1:0] write_beam_r;
+  // Each product is formed as piece products, registered, and summed with its
+  // shift in the next cycle. The depth is cut into pieces of PIECE_W bits and
+  // each direction into an unsigned low and a signed high piece. The sum is
+  // written into the output registers a cycle later, because those outputs
+  // drive the pairs of the acceptance unit across the block. The last beam is
+  // written at count 6, a cycle before ready rises.
+  localparam int PIECE_W = 10;
+  localparam int PIECES = DEPTH_W / PIECE_W;
+  localparam int LOW_W = 12;
+  localparam int HIGH_W = DIR_W - LOW_W;
+  localparam int PIECE_LOW_W = PIECE_W + LOW_W;
+  localparam int PIECE_HIGH_W = PIECE_W + 1 + HIGH_W;
+  localparam int STEP_PIECE_W = DEPTH_STEP_W / 2;
+  localparam int STEP_PIECES = DEPTH_STEP_W / STEP_PIECE_W;
+  localparam int STEP_LOW_W = STEP_PIECE_W + LOW_W;
+  localparam int STEP_HIGH_W = STEP_PIECE_W + 1 + HIGH_W;
+  localparam int AXES = 2;
 
-  assign offset_x = $signed({1'b0, depth_r}) * direction_r.sin_v;
-  assign offset_z = $signed({1'b0, depth_r}) * direction_r.cos_v;
-  assign step_x   = $signed({1'b0, i_step}) * direction_r.sin_v;
-  assign step_z   = $signed({1'b0, i_step}) * direction_r.cos_v;
+  logic        [       LOW_W-1:0]                   dir_low           [AXES];
+  logic signed [      HIGH_W-1:0]                   dir_high          [AXES];
+  logic        [     PIECE_LOW_W-1:0]               offset_low_r      [AXES][PIECES];
+  logic signed [    PIECE_HIGH_W-1:0]               offset_high_r     [AXES][PIECES];
+  logic        [      STEP_LOW_W-1:0]               step_low_r        [AXES][STEP_PIECES];
+  logic signed [     STEP_HIGH_W-1:0]               step_high_r       [AXES][STEP_PIECES];
+  logic signed [OFFSET_PRODUCT_W-1:0]               offset            [AXES];
+  logic signed [  STEP_PRODUCT_W-1:0]               step              [AXES];
+  logic        [        OFFSET_W-1:0]               offset_r          [AXES];
+  logic        [          STEP_W-1:0]               step_r            [AXES];
+  logic                                             sum_r;
+  logic        [          BEAM_W-1:0]               sum_beam_r;
+  logic                                             write_r;
+  logic        [          BEAM_W-1:0]               write_beam_r;
+
+  assign dir_low[0]  = direction_r.sin_v[LOW_W-1:0];
+  assign dir_low[1]  = direction_r.cos_v[LOW_W-1:0];
+  assign dir_high[0] = direction_r.sin_v[DIR_W-1:LOW_W];
+  assign dir_high[1] = direction_r.cos_v[DIR_W-1:LOW_W];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      sum_r        <= 1'b0;
+      sum_beam_r   <= '0;
       write_r      <= 1'b0;
       write_beam_r <= '0;
     end else begin
-      write_r      <= compute_r;
-      write_beam_r <= beam_r;
+      sum_r        <= compute_r;
+      sum_beam_r   <= beam_r;
+      write_r      <= sum_r;
+      write_beam_r <= sum_beam_r;
     end
   end
 
-  // Products
+  // Piece products
   always_ff @(posedge i_clk) begin
-    offset_x_r <= OFFSET_W'(offset_x >>> OFFSET_SHIFT);
-    offset_z_r <= OFFSET_W'(offset_z >>> OFFSET_SHIFT);
-    step_x_r   <= STEP_W'(step_x >>> STEP_SHIFT);
-    step_z_r   <= STEP_W'(step_z >>> STEP_SHIFT);
+    for (int a = 0; a < AXES; a++) begin
+      for (int p = 0; p < PIECES; p++) begin
+        offset_low_r[a][p]  <= depth_r[p*PIECE_W+:PIECE_W] * dir_low[a];
+        offset_high_r[a][p] <= $signed({1'b0, depth_r[p*PIECE_W+:PIECE_W]}) * dir_high[a];
+      end
+      for (int p = 0; p < STEP_PIECES; p++) begin
+        step_low_r[a][p]  <= depth_step_r[p*STEP_PIECE_W+:STEP_PIECE_W] * dir_low[a];
+        step_high_r[a][p] <= $signed({1'b0, depth_step_r[p*STEP_PIECE_W+:STEP_PIECE_W]})
+                           * dir_high[a];
+      end
+    end
+  end
+
+  // Sums of the pieces
+  always_comb begin
+    for (int a = 0; a < AXES; a++) begin
+      offset[a] = '0;
+      for (int p = 0; p < PIECES; p++) begin
+        offset[a] = offset[a]
+                  + (OFFSET_PRODUCT_W'($signed({1'b0, offset_low_r[a][p]})) <<< (p * PIECE_W))
+                  + (OFFSET_PRODUCT_W'(offset_high_r[a][p]) <<< (p * PIECE_W + LOW_W));
+      end
+      step[a] = '0;
+      for (int p = 0; p < STEP_PIECES; p++) begin
+        step[a] = step[a]
+                + (STEP_PRODUCT_W'($signed({1'b0, step_low_r[a][p]})) <<< (p * STEP_PIECE_W))
+                + (STEP_PRODUCT_W'(step_high_r[a][p]) <<< (p * STEP_PIECE_W + LOW_W));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int a = 0; a < AXES; a++) begin
+      offset_r[a] <= OFFSET_W'(offset[a] >>> OFFSET_SHIFT);
+      step_r[a]   <= STEP_W'(step[a] >>> STEP_SHIFT);
+    end
   end
 
   // Output registers
   always_ff @(posedge i_clk) begin
     if (write_r) begin
-      o_offset_x[write_beam_r] <= offset_x_r;
-      o_offset_z[write_beam_r] <= offset_z_r;
-      o_step_x[write_beam_r]   <= step_x_r;
-      o_step_z[write_beam_r]   <= step_z_r;
+      o_offset_x[write_beam_r] <= offset_r[0];
+      o_offset_z[write_beam_r] <= offset_r[1];
+      o_step_x[write_beam_r]   <= step_r[0];
+      o_step_z[write_beam_r]   <= step_r[1];
     end
   end
 
@@ -206,7 +263,7 @@ module mbf_apod_line
   // Every beam is written and the copy of the root is in when ready rises
   a_written_before_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ready_r |-> !compute_r && !write_r && o_sin == root_r[SIN_W-1:0]);
+      ready_r |-> !compute_r && !sum_r && !write_r && o_sin == root_r[SIN_W-1:0]);
 
   a_constants_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_r && $past(
