@@ -49,12 +49,14 @@ module mbf_apod_recip
   // Seeds: restoring division, two quotient bits per cycle
   // --------------------------------------------------------------------------
   localparam int TRIAL_W = REM_W + 3;
+  localparam int TRIPLE_W = DEPTH_W + 2;
 
   typedef logic signed [TRIAL_W-1:0] trial_t;
 
   typedef enum logic [1:0] {
     SEED_IDLE,
     SEED_DEPTH,
+    SEED_FLOOR,
     SEED_DIVIDE
   } seed_state_e;
 
@@ -68,27 +70,33 @@ module mbf_apod_recip
   logic         [     RECIP_W-3:0]              quotient_r;
   logic         [       SEEDS-1:0][RECIP_W-1:0] seed_r;
   logic                                         seed_ready_r;
-  logic         [     DEPTH_W-1:0]              divisor;
+  logic         [     DEPTH_W-1:0]              divisor_r;
+  logic         [    TRIPLE_W-1:0]              divisor_triple_r;
+  logic         [     DEPTH_W-1:0]              next_divisor;
+  logic         [    TRIPLE_W-1:0]              next_triple;
   logic         [     DEPTH_W-1:0]              zone_depth_step;
 
   logic         [       REM_W-1:0]              remainder_b;
   logic                                         digit_a;
   logic                                         digit_b;
 
-  assign divisor         = depth_floor(seed_depth_r);
+  assign next_divisor    = depth_floor(seed_depth_r);
+  assign next_triple     = TRIPLE_W'(next_divisor) + TRIPLE_W'({next_divisor, 1'b0});
   assign zone_depth_step = DEPTH_W'(seed_step_r) << ZONE_SHIFT;
 
   // 4r is compared with d, 2d and 3d side by side, which gives the bits and
-  // remainder of two single steps in the depth of one subtraction
+  // remainder of two single steps in the depth of one subtraction. The
+  // divisor and its triple are registered a cycle ahead of each seed, so
+  // seed_depth_r already holds the depth of the next seed while one divides.
   always_comb begin
     trial_t four;
     trial_t minus_one;
     trial_t minus_two;
     trial_t minus_three;
     four        = trial_t'({remainder_r, 2'b00});
-    minus_one   = four - trial_t'(divisor);
-    minus_two   = four - trial_t'({divisor, 1'b0});
-    minus_three = four - trial_t'(divisor) - trial_t'({divisor, 1'b0});
+    minus_one   = four - trial_t'(divisor_r);
+    minus_two   = four - trial_t'({divisor_r, 1'b0});
+    minus_three = four - trial_t'(divisor_triple_r);
     if (!minus_three[TRIAL_W-1]) begin
       remainder_b = minus_three[REM_W-1:0];
       {digit_a, digit_b} = 2'b11;
@@ -106,16 +114,18 @@ module mbf_apod_recip
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      seed_state_r <= SEED_IDLE;
-      seed_start_r <= '0;
-      seed_step_r  <= '0;
-      seed_depth_r <= '0;
-      seed_index_r <= '0;
-      div_count_r  <= '0;
-      remainder_r  <= '0;
-      quotient_r   <= '0;
-      seed_r       <= '0;
-      seed_ready_r <= 1'b0;
+      seed_state_r     <= SEED_IDLE;
+      seed_start_r     <= '0;
+      seed_step_r      <= '0;
+      seed_depth_r     <= '0;
+      divisor_r        <= '0;
+      divisor_triple_r <= '0;
+      seed_index_r     <= '0;
+      div_count_r      <= '0;
+      remainder_r      <= '0;
+      quotient_r       <= '0;
+      seed_r           <= '0;
+      seed_ready_r     <= 1'b0;
     end else begin
       // A new setup restarts the seeds, since a tap line may start before they finish
       if (i_setup) begin
@@ -131,9 +141,16 @@ module mbf_apod_recip
           SEED_DEPTH: begin
             seed_depth_r <= seed_start_r * seed_step_r;
             seed_index_r <= '0;
-            div_count_r  <= '0;
-            remainder_r  <= REM_W'(1) << 17;
-            seed_state_r <= SEED_DIVIDE;
+            seed_state_r <= SEED_FLOOR;
+          end
+
+          SEED_FLOOR: begin
+            divisor_r        <= next_divisor;
+            divisor_triple_r <= next_triple;
+            seed_depth_r     <= seed_depth_r + zone_depth_step;
+            div_count_r      <= '0;
+            remainder_r      <= REM_W'(1) << 17;
+            seed_state_r     <= SEED_DIVIDE;
           end
 
           default: begin
@@ -143,12 +160,15 @@ module mbf_apod_recip
             if (div_count_r == DIV_LAST) begin
               seed_r[seed_index_r] <= {quotient_r, digit_a, digit_b};
               seed_index_r         <= seed_index_r + 1'b1;
-              seed_depth_r         <= seed_depth_r + zone_depth_step;
               div_count_r          <= '0;
               remainder_r          <= REM_W'(1) << 17;
               if (seed_index_r == SEED_W'(SEEDS - 1)) begin
                 seed_ready_r <= 1'b1;
                 seed_state_r <= SEED_IDLE;
+              end else begin
+                divisor_r        <= next_divisor;
+                divisor_triple_r <= next_triple;
+                seed_depth_r     <= seed_depth_r + zone_depth_step;
               end
             end
           end
@@ -288,6 +308,12 @@ module mbf_apod_recip
   a_run_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       run_valid_r |-> run_copy_r == run_recip_r);
+
+  // While a seed divides, seed_depth_r is one zone ahead of its divisor
+  a_seed_divisor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      seed_state_r == SEED_DIVIDE |-> divisor_r == depth_floor(seed_depth_r - zone_depth_step)
+      && divisor_triple_r == TRIPLE_W'(divisor_r) + TRIPLE_W'({divisor_r, 1'b0}));
 
   a_product_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
