@@ -43,22 +43,22 @@ module mbf_apod_line
   // --------------------------------------------------------------------------
   // Cycle 0 squares the cosine and forms the start depth, the next seven take
   // two root digits each, and the first four of those scale one beam each.
-  logic                        running_r;
-  logic       [   COUNT_W-1:0] count_r;
-  logic                        ready_r;
-  logic       [   DEPTH_W-1:0] depth_r;
+  logic                          running_r;
+  logic       [     COUNT_W-1:0] count_r;
+  logic                          ready_r;
+  logic       [     DEPTH_W-1:0] depth_r;
   logic       [DEPTH_STEP_W-1:0] depth_step_r;
-  logic       [RADICAND_W-1:0] radicand_r;
-  logic       [     REM_W-1:0] remainder_r;
-  logic       [    ROOT_W-1:0] root_r;
-  logic       [     REM_W-1:0] remainder_a;
-  logic       [     REM_W-1:0] remainder_b;
-  logic       [    ROOT_W-1:0] root_a;
-  logic       [    ROOT_W-1:0] root_b;
-  logic       [     SIN_W-1:0] sin_r;
-  logic                        compute_r;
-  logic       [    BEAM_W-1:0] beam_r;
-  direction_t                  direction_r;
+  logic       [  RADICAND_W-1:0] radicand_r;
+  logic       [       REM_W-1:0] remainder_r;
+  logic       [      ROOT_W-1:0] root_r;
+  logic       [       REM_W-1:0] remainder_a;
+  logic       [       REM_W-1:0] remainder_b;
+  logic       [      ROOT_W-1:0] root_a;
+  logic       [      ROOT_W-1:0] root_b;
+  logic       [       SIN_W-1:0] sin_r;
+  logic                          compute_r;
+  logic       [      BEAM_W-1:0] beam_r;
+  direction_t                    direction_r;
 
   // Two digits of the restoring square root
   always_comb begin
@@ -81,18 +81,18 @@ module mbf_apod_line
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      running_r   <= 1'b0;
-      count_r     <= '0;
-      ready_r     <= 1'b0;
-      depth_r     <= '0;
+      running_r    <= 1'b0;
+      count_r      <= '0;
+      ready_r      <= 1'b0;
+      depth_r      <= '0;
       depth_step_r <= '0;
-      radicand_r  <= '0;
-      remainder_r <= '0;
-      root_r      <= '0;
-      sin_r       <= '0;
-      compute_r   <= 1'b0;
-      beam_r      <= '0;
-      direction_r <= '0;
+      radicand_r   <= '0;
+      remainder_r  <= '0;
+      root_r       <= '0;
+      sin_r        <= '0;
+      compute_r    <= 1'b0;
+      beam_r       <= '0;
+      direction_r  <= '0;
     end else if (i_setup) begin
       running_r <= 1'b1;
       count_r   <= '0;
@@ -101,11 +101,11 @@ module mbf_apod_line
     end else if (running_r) begin
       count_r <= count_r + 1'b1;
       if (count_r == '0) begin
-        depth_r     <= i_start * i_step;
+        depth_r      <= i_start * i_step;
         depth_step_r <= i_step;
-        radicand_r  <= (RADICAND_W'(1) << 24) - RADICAND_W'(i_cos) * RADICAND_W'(i_cos);
-        remainder_r <= '0;
-        root_r      <= '0;
+        radicand_r   <= (RADICAND_W'(1) << 24) - RADICAND_W'(i_cos) * RADICAND_W'(i_cos);
+        remainder_r  <= '0;
+        root_r       <= '0;
       end else begin
         radicand_r  <= radicand_r << 4;
         remainder_r <= remainder_b;
@@ -151,20 +151,20 @@ module mbf_apod_line
   localparam int STEP_HIGH_W = STEP_PIECE_W + 1 + HIGH_W;
   localparam int AXES = 2;
 
-  logic        [       LOW_W-1:0]                   dir_low           [AXES];
-  logic signed [      HIGH_W-1:0]                   dir_high          [AXES];
-  logic        [     PIECE_LOW_W-1:0]               offset_low_r      [AXES][PIECES];
-  logic signed [    PIECE_HIGH_W-1:0]               offset_high_r     [AXES][PIECES];
-  logic        [      STEP_LOW_W-1:0]               step_low_r        [AXES][STEP_PIECES];
-  logic signed [     STEP_HIGH_W-1:0]               step_high_r       [AXES][STEP_PIECES];
-  logic signed [OFFSET_PRODUCT_W-1:0]               offset            [AXES];
-  logic signed [  STEP_PRODUCT_W-1:0]               step              [AXES];
-  logic        [        OFFSET_W-1:0]               offset_r          [AXES];
-  logic        [          STEP_W-1:0]               step_r            [AXES];
-  logic                                             sum_r;
-  logic        [          BEAM_W-1:0]               sum_beam_r;
-  logic                                             write_r;
-  logic        [          BEAM_W-1:0]               write_beam_r;
+  logic        [           LOW_W-1:0] dir_low        [AXES];
+  logic signed [          HIGH_W-1:0] dir_high       [AXES];
+  logic        [     PIECE_LOW_W-1:0] offset_low_r   [AXES][PIECES];
+  logic signed [    PIECE_HIGH_W-1:0] offset_high_r  [AXES][PIECES];
+  logic        [      STEP_LOW_W-1:0] step_low_r     [AXES][STEP_PIECES];
+  logic signed [     STEP_HIGH_W-1:0] step_high_r    [AXES][STEP_PIECES];
+  logic signed [OFFSET_PRODUCT_W-1:0] offset         [AXES];
+  logic signed [  STEP_PRODUCT_W-1:0] step           [AXES];
+  logic        [        OFFSET_W-1:0] offset_r       [AXES];
+  logic        [          STEP_W-1:0] step_r         [AXES];
+  logic                               sum_r;
+  logic        [          BEAM_W-1:0] sum_beam_r;
+  logic                               write_r;
+  logic        [          BEAM_W-1:0] write_beam_r;
 
   assign dir_low[0]  = direction_r.sin_v[LOW_W-1:0];
   assign dir_low[1]  = direction_r.cos_v[LOW_W-1:0];
