@@ -133,43 +133,40 @@ module mbf_apod_line
   // --------------------------------------------------------------------------
   // Zone-0 focus offset and focus step per zone, one beam per cycle
   // --------------------------------------------------------------------------
-  // Each product is formed as piece products, registered, and summed with its
-  // shift in the next cycle. The depth is cut into pieces of PIECE_W bits and
-  // each direction into an unsigned low and a signed high piece. The sum is
+  // Each product is formed as unsigned piece products, registered, and summed
+  // with its shift in the next cycle. The depth and the step are cut into
+  // pieces of PIECE_W bits and each direction below its sign bit into pieces
+  // of DIR_PIECE_W bits, and the sign bit subtracts the depth at its weight.
+  // The sum is
   // written into the output registers a cycle later, because those outputs
   // drive the pairs of the acceptance unit across the block. The last beam is
   // written at count 6, a cycle before ready rises.
-  localparam int PIECE_W = 10;
+  localparam int PIECE_W = 6;
   localparam int PIECES = DEPTH_W / PIECE_W;
-  localparam int LOW_W = 12;
-  localparam int HIGH_W = DIR_W - LOW_W;
-  localparam int PIECE_LOW_W = PIECE_W + LOW_W;
-  localparam int PIECE_HIGH_W = PIECE_W + 1 + HIGH_W;
-  localparam int STEP_PIECE_W = DEPTH_STEP_W / 2;
-  localparam int STEP_PIECES = DEPTH_STEP_W / STEP_PIECE_W;
-  localparam int STEP_LOW_W = STEP_PIECE_W + LOW_W;
-  localparam int STEP_HIGH_W = STEP_PIECE_W + 1 + HIGH_W;
+  localparam int STEP_PIECES = (DEPTH_STEP_W + PIECE_W - 1) / PIECE_W;
+  localparam int DIR_PIECE_W = 12;
+  localparam int DIR_PIECES = (DIR_W - 1) / DIR_PIECE_W;
+  localparam int PIECE_PRODUCT_W = PIECE_W + DIR_PIECE_W;
   localparam int AXES = 2;
 
-  logic        [           LOW_W-1:0] dir_low        [AXES];
-  logic signed [          HIGH_W-1:0] dir_high       [AXES];
-  logic        [     PIECE_LOW_W-1:0] offset_low_r   [AXES][PIECES];
-  logic signed [    PIECE_HIGH_W-1:0] offset_high_r  [AXES][PIECES];
-  logic        [      STEP_LOW_W-1:0] step_low_r     [AXES][STEP_PIECES];
-  logic signed [     STEP_HIGH_W-1:0] step_high_r    [AXES][STEP_PIECES];
-  logic signed [OFFSET_PRODUCT_W-1:0] offset         [AXES];
-  logic signed [  STEP_PRODUCT_W-1:0] step           [AXES];
-  logic        [        OFFSET_W-1:0] offset_r       [AXES];
-  logic        [          STEP_W-1:0] step_r         [AXES];
-  logic                               sum_r;
-  logic        [          BEAM_W-1:0] sum_beam_r;
-  logic                               write_r;
-  logic        [          BEAM_W-1:0] write_beam_r;
+  logic        [              DIR_W-1:0] dir            [AXES];
+  logic        [STEP_PIECES*PIECE_W-1:0] step_pieces;
+  logic        [    PIECE_PRODUCT_W-1:0] offset_piece_r [AXES][PIECES][DIR_PIECES];
+  logic        [    PIECE_PRODUCT_W-1:0] step_piece_r   [AXES][STEP_PIECES][DIR_PIECES];
+  logic        [            DEPTH_W-1:0] offset_sign_r  [AXES];
+  logic        [       DEPTH_STEP_W-1:0] step_sign_r    [AXES];
+  logic signed [   OFFSET_PRODUCT_W-1:0] offset         [AXES];
+  logic signed [     STEP_PRODUCT_W-1:0] step           [AXES];
+  logic        [           OFFSET_W-1:0] offset_r       [AXES];
+  logic        [             STEP_W-1:0] step_r         [AXES];
+  logic                                  sum_r;
+  logic        [             BEAM_W-1:0] sum_beam_r;
+  logic                                  write_r;
+  logic        [             BEAM_W-1:0] write_beam_r;
 
-  assign dir_low[0]  = direction_r.sin_v[LOW_W-1:0];
-  assign dir_low[1]  = direction_r.cos_v[LOW_W-1:0];
-  assign dir_high[0] = direction_r.sin_v[DIR_W-1:LOW_W];
-  assign dir_high[1] = direction_r.cos_v[DIR_W-1:LOW_W];
+  assign step_pieces = (STEP_PIECES * PIECE_W)'(depth_step_r);
+  assign dir[0]      = direction_r.sin_v;
+  assign dir[1]      = direction_r.cos_v;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -188,32 +185,35 @@ module mbf_apod_line
   // Piece products
   always_ff @(posedge i_clk) begin
     for (int a = 0; a < AXES; a++) begin
-      for (int p = 0; p < PIECES; p++) begin
-        offset_low_r[a][p]  <= depth_r[p*PIECE_W+:PIECE_W] * dir_low[a];
-        offset_high_r[a][p] <= $signed({1'b0, depth_r[p*PIECE_W+:PIECE_W]}) * dir_high[a];
+      for (int d = 0; d < DIR_PIECES; d++) begin
+        for (int p = 0; p < PIECES; p++) begin
+          offset_piece_r[a][p][d] <= depth_r[p*PIECE_W+:PIECE_W]
+                                   * dir[a][d*DIR_PIECE_W+:DIR_PIECE_W];
+        end
+        for (int p = 0; p < STEP_PIECES; p++) begin
+          step_piece_r[a][p][d] <= step_pieces[p*PIECE_W+:PIECE_W]
+                                 * dir[a][d*DIR_PIECE_W+:DIR_PIECE_W];
+        end
       end
-      for (int p = 0; p < STEP_PIECES; p++) begin
-        step_low_r[a][p]  <= depth_step_r[p*STEP_PIECE_W+:STEP_PIECE_W] * dir_low[a];
-        step_high_r[a][p] <= $signed({1'b0, depth_step_r[p*STEP_PIECE_W+:STEP_PIECE_W]})
-                           * dir_high[a];
-      end
+      offset_sign_r[a] <= dir[a][DIR_W-1] ? depth_r : '0;
+      step_sign_r[a]   <= dir[a][DIR_W-1] ? depth_step_r : '0;
     end
   end
 
   // Sums of the pieces
   always_comb begin
     for (int a = 0; a < AXES; a++) begin
-      offset[a] = '0;
-      for (int p = 0; p < PIECES; p++) begin
-        offset[a] = offset[a]
-                  + (OFFSET_PRODUCT_W'($signed({1'b0, offset_low_r[a][p]})) <<< (p * PIECE_W))
-                  + (OFFSET_PRODUCT_W'(offset_high_r[a][p]) <<< (p * PIECE_W + LOW_W));
-      end
-      step[a] = '0;
-      for (int p = 0; p < STEP_PIECES; p++) begin
-        step[a] = step[a]
-                + (STEP_PRODUCT_W'($signed({1'b0, step_low_r[a][p]})) <<< (p * STEP_PIECE_W))
-                + (STEP_PRODUCT_W'(step_high_r[a][p]) <<< (p * STEP_PIECE_W + LOW_W));
+      offset[a] = -(OFFSET_PRODUCT_W'(offset_sign_r[a]) << (DIR_W - 1));
+      step[a]   = -(STEP_PRODUCT_W'(step_sign_r[a]) << (DIR_W - 1));
+      for (int d = 0; d < DIR_PIECES; d++) begin
+        for (int p = 0; p < PIECES; p++) begin
+          offset[a] = offset[a]
+                    + (OFFSET_PRODUCT_W'(offset_piece_r[a][p][d]) << (p * PIECE_W + d * DIR_PIECE_W));
+        end
+        for (int p = 0; p < STEP_PIECES; p++) begin
+          step[a] = step[a]
+                  + (STEP_PRODUCT_W'(step_piece_r[a][p][d]) << (p * PIECE_W + d * DIR_PIECE_W));
+        end
       end
     end
   end
