@@ -874,7 +874,7 @@ start 15 cycles after it at the earliest, on the first zone of a line.
 
 The setup broadcast fills the shadow gate store 3 cycles after each element
 and the shadow bound store 11 cycles after it, and computes the three seed
-reciprocals, which are ready 44 cycles after ``i_setup_entry_valid``. A slot
+reciprocals, which are ready 45 cycles after ``i_setup_entry_valid``. A slot
 is a group of eight channels that share an address (channels 8j to 8j + 7).
 Once the seeds are ready, zone 0 and then zone 1 of every slot whose eight
 bounds are stored is evaluated in a cycle left free by the running line, the
