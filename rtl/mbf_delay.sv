@@ -61,6 +61,13 @@ module mbf_delay
     output frac_t        [    NUM_CHANNELS-1:0][NUM_BEAMS-1:0] o_frac,
     input  logic         [    NUM_CHANNELS-1:0][NUM_BEAMS-1:0] i_active,
     input  logic                                               i_advance,
+    // F0 after the next enable
+    output logic                                               o_ahead_valid,
+    output marker_t                                            o_ahead_marker,
+    output timestamp_t                                         o_ahead_ts,
+    output logic                                               o_ahead_tap,
+    output logic         [NUM_TAP_CHANNELS-1:0][CHANNEL_W-1:0] o_ahead_tap_channels,
+    output ptr_t         [    NUM_CHANNELS-1:0][NUM_BEAMS-1:0] o_ptr_ahead,
     // DELAY drops
     output line_event_t                                        o_event,
     // CONFIG drops found at setup
@@ -603,6 +610,7 @@ module mbf_delay
   // Channel and beam pairs
   // ==========================================================================
   logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] outside;
+  ptr_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] pair_ahead;
   logic                                   front_load;
 
   assign front_load = en && beat_r[BEAT_STAGES-1].valid;
@@ -630,7 +638,8 @@ module mbf_delay
           .i_front_depth(beat_r[BEAT_STAGES-1].depth),
           .o_ptr        (o_ptr[c][b]),
           .o_frac       (o_frac[c][b]),
-          .o_outside    (outside[c][b])
+          .o_outside    (outside[c][b]),
+          .o_ptr_ahead  (pair_ahead[c][b])
       );
     end
   end
@@ -647,6 +656,20 @@ module mbf_delay
   assign o_line_tap_channels = beat_r[BEAT_STAGES].taps;
 
   assign front_start_taken   = o_front_valid && o_front_marker.start && i_advance;
+
+  // ==========================================================================
+  // F0 after the next enable
+  // ==========================================================================
+  // The delay buffer forms its readiness a cycle early from these
+  logic ahead_load;
+
+  assign ahead_load           = beat_r[BEAT_STAGES-1].valid && !beat_r[BEAT_STAGES-1].marker.token;
+  assign o_ahead_valid        = beat_r[BEAT_STAGES-1].valid;
+  assign o_ahead_marker       = beat_r[BEAT_STAGES-1].marker;
+  assign o_ahead_ts           = beat_r[BEAT_STAGES-1].ts;
+  assign o_ahead_tap          = beat_r[BEAT_STAGES-1].tap;
+  assign o_ahead_tap_channels = beat_r[BEAT_STAGES-1].taps;
+  assign o_ptr_ahead          = ahead_load ? pair_ahead : o_ptr;
 
   // ==========================================================================
   // Delay error, once per line
@@ -763,6 +786,12 @@ module mbf_delay
                    shadow_state_r == SH_LOADED && front_start_taken
                    |-> o_front_marker.tag == shadow_req_r.tag)
   else $error("mbf_delay: line started out of order");
+
+  a_front_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rst_n && en |=> o_ptr == $past(o_ptr_ahead) && o_front_valid == $past(o_ahead_valid)
+                          && o_front_marker == $past(o_ahead_marker))
+  else $error("mbf_delay: F0 differs from the front announced a cycle ahead");
 
   a_front_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

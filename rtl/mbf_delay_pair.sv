@@ -30,7 +30,9 @@ module mbf_delay_pair
     // F0
     output ptr_t         o_ptr,
     output frac_t        o_frac,
-    output logic         o_outside
+    output logic         o_outside,
+    // Pointer that the next load of a line beat writes
+    output ptr_t         o_ptr_ahead
 );
 
   localparam int FRAC_FULL_W = T32_W + 1;
@@ -90,6 +92,8 @@ module mbf_delay_pair
     end
     frac_full = FRAC_FULL_W'(total_r) - FRAC_FULL_W'($signed({1'b0, ptr_nxt, {FRAC_BITS{1'b0}}}));
   end
+
+  assign o_ptr_ahead = i_front_tap ? ptr_t'(i_front_depth) : ptr_nxt;
 
   // Applied range
   assign below = frac_full < FRAC_FULL_W'(FRAC_MIN);
