@@ -4,7 +4,11 @@
 
 module mbf_apod
   import mbf_pkg::*;
-(
+#(
+    // Clear to form o_ready from this cycle's front, for a testbench that
+    // drives no front of the next cycle
+    parameter bit READY_AHEAD = 1'b1
+) (
     input logic i_clk,
     input logic i_rst_n,
     // Window tables of both banks
@@ -28,7 +32,12 @@ module mbf_apod
     output logic o_ready,
     output apod_weight_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] o_weight,
     // Nonzero weight in the current or next zone
-    output logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] o_active
+    output logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] o_active,
+    // F0 after the next enable of the delay engine
+    input logic i_ahead_valid,
+    input marker_t i_ahead_marker,
+    // o_active of the next cycle, [1] if the front advances and [0] if it holds
+    output logic [1:0][NUM_CHANNELS-1:0][NUM_BEAMS-1:0] o_active_ahead
 );
 
   // --------------------------------------------------------------------------
@@ -652,12 +661,125 @@ module mbf_apod
     end
   end
 
-  assign o_ready = !(start_now && !shadow_usable) && !(sample_now && &zone_pos_r && !stage_valid_r);
+  logic ready_now;
+
+  assign ready_now = !(start_now && !shadow_usable) && !(sample_now && &zone_pos_r && !stage_valid_r);
+
+  // --------------------------------------------------------------------------
+  // Activity of the next cycle
+  // --------------------------------------------------------------------------
+  // The weight sets and the front that each outcome of this cycle's advance
+  // leaves give the activity of the next cycle. Only a set's nonzero flags
+  // are needed, so the written lanes are reduced before the selection.
+  logic                                   shadow_tap_next;
+  logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] current_nonzero;
+  logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] next_nonzero;
+  logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] stage_nonzero;
+  logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] shadow0_nonzero;
+  logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] shadow1_nonzero;
+  logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] shadow0_next;
+  logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] shadow1_next;
+
+  assign shadow_tap_next = i_setup_entry_valid ? (i_setup_entry.out_mode == OUT_TAP) : shadow_tap_r;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        logic slot_hit;
+        logic lane_nonzero;
+        current_nonzero[c][b] = |current_r[c][b];
+        next_nonzero[c][b]    = |next_r[c][b];
+        stage_nonzero[c][b]   = |stage_r[c][b];
+        shadow0_nonzero[c][b] = |shadow0_r[c][b];
+        shadow1_nonzero[c][b] = |shadow1_r[c][b];
+        slot_hit              = eval_write && (eval_tag.slot == SLOT_W'(c / LANES));
+        lane_nonzero          = |eval_weight[c%LANES][b];
+        shadow0_next[c][b]    = (slot_hit && (eval_tag.dest == DEST_SHADOW0)) ? lane_nonzero
+                                                                             : shadow0_nonzero[c][b];
+        shadow1_next[c][b]    = (slot_hit && (eval_tag.dest != DEST_STAGE)
+                                 && (eval_tag.dest != DEST_SHADOW0)) ? lane_nonzero
+                                                                     : shadow1_nonzero[c][b];
+      end
+    end
+  end
+
+  logic [1:0] ready_case;
+  logic       ready_r;
+  logic       shadow_ready_next;
+  logic       stage_landed;
+
+  assign shadow_ready_next = !i_setup_entry_valid
+                          && (shadow_ready_r || (eval_write && (eval_tag.dest != DEST_STAGE)
+                              && (shadow_landed_r == LANDED_W'(2 * SLOTS - 1))));
+  assign stage_landed      = eval_write && (eval_tag.dest == DEST_STAGE)
+                          && (eval_tag.epoch == epoch_r) && (&eval_tag.slot);
+
+  for (genvar k = 0; k < 2; k++) begin : g_ahead
+    logic                                   switch_case;
+    logic                                   zone_case;
+    logic                                   valid_case;
+    logic                                   token_case;
+    logic                                   start_case;
+    logic                                   line_tap_case;
+    logic                                   gate_off_case;
+    logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] current_case;
+    logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] next_case;
+    logic                                   zone_last_case;
+    logic                                   stage_valid_case;
+
+    assign switch_case   = (k == 1) && start_now;
+    assign zone_case     = (k == 1) && sample_now && (&zone_pos_r);
+    assign valid_case    = ((k == 1) || !i_front_valid) ? i_ahead_valid : i_front_valid;
+    assign token_case    = ((k == 1) || !i_front_valid) ? i_ahead_marker.token : i_front_marker.token;
+    assign start_case    = valid_case && !token_case
+                        && (((k == 1) || !i_front_valid) ? i_ahead_marker.start : i_front_marker.start);
+    assign line_tap_case = switch_case ? shadow_tap_r : line_tap_r;
+    assign gate_off_case = !valid_case || token_case
+                        || (start_case ? shadow_tap_next : line_tap_case);
+    assign current_case  = switch_case ? shadow0_nonzero
+                         : (zone_case ? next_nonzero : current_nonzero);
+    assign next_case     = switch_case ? shadow1_nonzero
+                         : (zone_case ? stage_nonzero : next_nonzero);
+
+    // Readiness terms
+    assign zone_last_case   = switch_case ? 1'b0
+                            : (((k == 1) && sample_now) ? (zone_pos_r == ZONE_W'(2**ZONE_W - 2))
+                                                        : (&zone_pos_r));
+    assign stage_valid_case = !switch_case && (stage_landed || (!zone_case && stage_valid_r));
+    assign ready_case[k]    = !(start_case && !(shadow_tap_next || shadow_ready_next))
+                           && !(valid_case && !start_case && !token_case && zone_last_case
+                                && !stage_valid_case);
+
+    always_comb begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        for (int b = 0; b < NUM_BEAMS; b++) begin
+          if (gate_off_case) begin
+            o_active_ahead[k][c][b] = 1'b0;
+          end else if (start_case) begin
+            o_active_ahead[k][c][b] = shadow0_next[c][b] || shadow1_next[c][b];
+          end else begin
+            o_active_ahead[k][c][b] = current_case[c][b] || next_case[c][b];
+          end
+        end
+      end
+    end
+  end
+
+  // A reset of the front leaves F0 empty, where the engine is ready
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= 1'b1;
+    end else begin
+      ready_r <= i_advance ? ready_case[1] : ready_case[0];
+    end
+  end
+
+  assign o_ready = READY_AHEAD ? ready_r : ready_now;
 
   // Fields of the broadcast that other units use
   logic unused_inputs;
   assign unused_inputs = ^{i_setup_entry, i_setup_elem, i_setup_done, i_front_depth,
-                           i_front_marker.last};
+                           i_front_marker.last, i_ahead_marker.last, i_ahead_marker.tag};
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -668,6 +790,10 @@ module mbf_apod
 
   a_advance_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance |-> o_ready);
+
+  a_ready_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      READY_AHEAD && $past(i_rst_n) |-> o_ready == ready_now);
 
   a_setup_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -41,7 +41,11 @@ module tb_mbf_apod;
   apod_weight_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] weight;
   logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] active;
 
-  mbf_apod dut (
+  // The tasks decide each beat after the advance, so the engine forms its
+  // readiness from this cycle's front
+  mbf_apod #(
+      .READY_AHEAD(1'b0)
+  ) dut (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
       .i_apod_table       (apod_table),
@@ -61,7 +65,10 @@ module tb_mbf_apod;
       .i_advance          (advance),
       .o_ready            (ready),
       .o_weight           (weight),
-      .o_active           (active)
+      .o_active           (active),
+      .i_ahead_valid      (1'b0),
+      .i_ahead_marker     ('0),
+      .o_active_ahead     ()
   );
 
   // --------------------------------------------------------------------------
