@@ -4,7 +4,11 @@
 
 module mbf_dbuf
   import mbf_pkg::*;
-(
+#(
+    // Clear to form the readiness from this cycle's front, for a testbench
+    // that drives no terms of the next cycle
+    parameter bit READY_AHEAD = 1'b1
+) (
     input  logic                                               i_clk,
     input  logic                                               i_rst_n,
     // Ring write side
@@ -27,6 +31,13 @@ module mbf_dbuf
     input  logic         [    NUM_CHANNELS-1:0][NUM_BEAMS-1:0] i_active,
     input  logic                                               i_advance,
     output logic                                               o_ready,
+    // F0 after the next enable of the delay engine, and the need it brings
+    input  logic                                               i_ahead_token,
+    input  timestamp_t                                         i_ahead_ts,
+    input  logic                                               i_ahead_tap,
+    input  logic         [NUM_TAP_CHANNELS-1:0][CHANNEL_W-1:0] i_ahead_tap_channels,
+    input  ptr_t         [    NUM_CHANNELS-1:0][NUM_BEAMS-1:0] i_ptr_ahead,
+    input  logic         [                 1:0][NUM_CHANNELS-1:0][NUM_BEAMS-1:0] i_active_ahead,
     // F1 beam samples
     output logic                                               o_valid,
     output marker_t                                            o_marker,
@@ -254,8 +265,81 @@ module mbf_dbuf
 
   assign shift_enable = i_advance && front_line && line_match;
 
+  // --------------------------------------------------------------------------
+  // Readiness terms of the next cycle
+  // --------------------------------------------------------------------------
+  // Each term is formed for both outcomes of this cycle's advance, [1] if the
+  // front advances and [0] if it holds. The delay engine moves its front also
+  // while F0 is empty, so a held empty front takes the beat ahead.
+  logic       [1:0]                                  ahead_take;
+  logic       [1:0]                                  restart_ahead;
+  logic       [1:0]                                  token_ahead;
+  logic       [1:0]                                  match_ahead;
+  logic       [1:0][NUM_CHANNELS-1:0][NUM_BEAMS-1:0] need_ahead;
+  logic                                              shift_ahead;
+  logic                                              line_end_ahead;
+  logic                                              token_r;
+  logic                                              match_r;
+
+  assign shift_ahead    = front_line && line_match;
+  assign line_end_ahead = front_line && i_front_marker.last && line_match;
+
+  for (genvar k = 0; k < 2; k++) begin : g_ahead
+    logic                                         free_case;
+    logic                                         tap_case;
+    logic       [NUM_TAP_CHANNELS-1:0][CHANNEL_W-1:0] taps_case;
+    timestamp_t                                   ts_case;
+
+    assign ahead_take[k] = (k == 1) || !i_front_valid;
+    assign free_case     = !window_valid_r || window_done_r || ((k == 1) && line_end_ahead)
+                        || unmatched_start;
+    assign restart_ahead[k] = capture_valid_r && free_case
+                           && (!window_valid_r || (capture_ts_r != window_ts_r) || capture_new_r);
+
+    assign token_ahead[k] = ahead_take[k] ? i_ahead_token : i_front_marker.token;
+    assign tap_case       = ahead_take[k] ? i_ahead_tap : i_line_tap;
+    assign taps_case      = ahead_take[k] ? i_ahead_tap_channels : i_line_tap_channels;
+    assign ts_case        = ahead_take[k] ? i_ahead_ts : i_line_ts;
+    assign match_ahead[k] = restart_ahead[k] ? (capture_ts_r == ts_case)
+                                             : (window_valid_r && (window_ts_r == ts_case));
+
+    always_comb begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        logic selected_tap;
+        selected_tap = 1'b0;
+        for (int t = 0; t < NUM_TAP_CHANNELS; t++) begin
+          selected_tap |= (taps_case[t] == CHANNEL_W'(c));
+        end
+        for (int b = 0; b < NUM_BEAMS; b++) begin
+          need_ahead[k][c][b] = tap_case ? ((b == 0) && selected_tap) : i_active_ahead[k][c][b];
+        end
+      end
+    end
+  end
+
+  // The beat fields of the delay engine hold through its reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      token_r <= i_front_marker.token;
+      match_r <= 1'b0;
+    end else begin
+      token_r <= i_advance ? token_ahead[1] : token_ahead[0];
+      match_r <= i_advance ? match_ahead[1] : match_ahead[0];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Channel instances
+  // --------------------------------------------------------------------------
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
-    mbf_dbuf_chan u_chan (
+    logic [1:0][NUM_BEAMS-1:0] channel_need_ahead;
+
+    assign channel_need_ahead[1] = need_ahead[1][c];
+    assign channel_need_ahead[0] = need_ahead[0][c];
+
+    mbf_dbuf_chan #(
+        .READY_AHEAD(READY_AHEAD)
+    ) u_chan (
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
         .i_sample_valid   (i_valid),
@@ -272,6 +356,12 @@ module mbf_dbuf
         .i_shift_enable   (shift_enable),
         .i_ptr            (i_ptr[c]),
         .i_need           (need[c]),
+        .i_advance        (i_advance),
+        .i_front_held     (i_front_valid),
+        .i_shift_ahead    (shift_ahead),
+        .i_restart_ahead  (restart_ahead),
+        .i_ptr_ahead      (i_ptr_ahead[c]),
+        .i_need_ahead     (channel_need_ahead),
         .o_ready          (channel_ready[c]),
         .o_sample         (selected[c]),
         .o_lost           (lost[c]),
@@ -279,7 +369,9 @@ module mbf_dbuf
     );
   end
 
-  assign o_ready = i_front_marker.token || (line_match && (&channel_ready));
+  // Every term is a register
+  assign o_ready = READY_AHEAD ? token_r || (match_r && (&channel_ready))
+                               : i_front_marker.token || (line_match && (&channel_ready));
 
   // ==========================================================================
   // F1 output
@@ -542,6 +634,19 @@ module mbf_dbuf
 
   a_pending_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit && pending_r |-> write);
+
+  // The terms registered a cycle ahead agree with those of this cycle
+  a_restart_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      restart == (i_advance ? restart_ahead[1] : restart_ahead[0]));
+
+  a_token_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      READY_AHEAD && i_front_valid |-> token_r == i_front_marker.token);
+
+  a_match_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      READY_AHEAD && i_front_valid |-> match_r == line_match);
 
   a_advance_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance |-> i_front_valid && o_ready);

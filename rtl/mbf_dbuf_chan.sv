@@ -4,7 +4,9 @@
 
 module mbf_dbuf_chan
   import mbf_pkg::*;
-(
+#(
+    parameter bit READY_AHEAD = 1'b1
+) (
     input  logic                                            i_clk,
     input  logic                                            i_rst_n,
     // Word assembly and ring write
@@ -24,6 +26,13 @@ module mbf_dbuf_chan
     input  logic                                            i_shift_enable,
     input  ptr_t         [                   NUM_BEAMS-1:0] i_ptr,
     input  logic         [                   NUM_BEAMS-1:0] i_need,
+    // Terms of the next cycle, [1] if the front advances and [0] if it holds
+    input  logic                                            i_advance,
+    input  logic                                            i_front_held,
+    input  logic                                            i_shift_ahead,
+    input  logic         [                             1:0] i_restart_ahead,
+    input  ptr_t         [                   NUM_BEAMS-1:0] i_ptr_ahead,
+    input  logic         [                 1:0][NUM_BEAMS-1:0] i_need_ahead,
     output logic                                            o_ready,
     output ring_sample_t [                   NUM_BEAMS-1:0] o_sample,
     output logic         [                   NUM_BEAMS-1:0] o_lost,
@@ -290,7 +299,6 @@ module mbf_dbuf_chan
   // ==========================================================================
   // Beam selection and readiness
   // ==========================================================================
-  logic   [NUM_BEAMS-1:0] pair_ready;
   entry_t [2**VIEW_W-1:0] view;
 
   // The view index stays below VIEW_SAMPLES. The padding only keeps the
@@ -312,30 +320,88 @@ module mbf_dbuf_chan
   end
 
   for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_beam
-    logic                far;
-    logic                loaded_pair;
     logic   [VIEW_W-1:0] view_index;
     entry_t              entry;
 
-    // An index this far above the old base is a window error whatever the
-    // step, so the pair never waits for data the buffer cannot hold.
-    assign far = distance[b] >= ptr_t'(VIEW_SAMPLES);
-    assign loaded_pair = distance[b] < ptr_t'(fill_r);
     assign o_window_error[b] = distance[b] >= (ptr_t'(WINDOW_SAMPLES) + ptr_t'(step));
     assign view_index = o_window_error[b] ? VIEW_W'(WINDOW_SAMPLES - 1) + VIEW_W'(step)
                                           : distance[b][VIEW_W-1:0];
     assign entry = view[view_index];
     assign o_sample[b] = entry.sample;
     assign o_lost[b] = entry.lost;
-    assign pair_ready[b] = !i_need[b] || far || loaded_pair;
   end
 
-  assign o_ready = &pair_ready;
+  // ==========================================================================
+  // Readiness of the next cycle
+  // ==========================================================================
+  // The readiness is formed for both outcomes of this cycle's advance, from
+  // the window state, pointers and need that each outcome leaves, and
+  // i_advance only picks one at the register. A pair is ready when it is not
+  // needed, its sample is loaded, or its index is so far above the base that
+  // it is a window error whatever the step, so the pair never waits for data
+  // the buffer cannot hold.
+  logic [1:0] ready_case;
+  logic       ready_r;
+
+  for (genvar k = 0; k < 2; k++) begin : g_case
+    logic                              shift_case;
+    pos_t                              fill_pos;
+    logic          [FILL_W-1:0]        fill_case;
+    ptr_t                              base_case;
+    logic          [NUM_BEAMS-1:0]     pair_case;
+
+    assign shift_case = (k == 1) && i_shift_ahead && step;
+    assign fill_pos   = read_pending_r ? read_offset_r - pos_t'(shift_case) + pos_t'(RING_WORD_SAMPLES)
+                                       : pos_t'(fill_r) - pos_t'(shift_case);
+    assign fill_case  = (i_restart_ahead[k] || (fill_pos < 0)) ? '0 : fill_pos[FILL_W-1:0];
+    assign base_case  = i_restart_ahead[k] ? i_restart_base : base_r;
+
+    for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_pair
+      ptr_t ptr_case;
+      ptr_t distance_case;
+
+      // The delay engine moves its front while F0 is empty
+      assign ptr_case      = ((k == 1) || !i_front_held) ? i_ptr_ahead[b] : i_ptr[b];
+      assign distance_case = ptr_case - base_case
+                           - ptr_t'(shift_case && !i_restart_ahead[k]);
+      assign pair_case[b]  = !i_need_ahead[k][b] || (distance_case >= ptr_t'(VIEW_SAMPLES))
+                          || (distance_case < ptr_t'(fill_case));
+    end
+
+    assign ready_case[k] = &pair_case;
+  end
+
+  // Readiness right after reset is left low, since the window has no line
+  // then and the delay buffer is not ready for a line beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= 1'b0;
+    end else begin
+      ready_r <= i_advance ? ready_case[1] : ready_case[0];
+    end
+  end
+
+  // Readiness from this cycle's pointers, the form a block without the
+  // terms of the next cycle uses, and the reference of the checks
+  logic [NUM_BEAMS-1:0] pair_ready;
+  logic                 ready_now;
+
+  for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_ready_now
+    assign pair_ready[b] = !i_need[b] || (distance[b] >= ptr_t'(VIEW_SAMPLES))
+                        || (distance[b] < ptr_t'(fill_r));
+  end
+
+  assign ready_now = &pair_ready;
+  assign o_ready   = READY_AHEAD ? ready_r : ready_now;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  a_ready_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      READY_AHEAD && $past(i_rst_n) |-> o_ready == ready_now);
+
   timestamp_t window_index_r;
   timestamp_t read_index_r;
 

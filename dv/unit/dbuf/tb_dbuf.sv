@@ -85,33 +85,43 @@ module tb_dbuf;
 
   assign advance = front_valid && ready && apod_ready;
 
-  mbf_dbuf u_dut (
-      .i_clk              (clk),
-      .i_rst_n            (rst_n),
-      .i_valid            (adc_valid),
-      .i_index            (adc_index),
-      .i_samples          (adc_samples),
-      .i_gap_count        (gap_count),
-      .i_next_valid       (next_valid),
-      .i_next_ts          (next_ts),
-      .i_next_ptr         (next_ptr),
-      .i_front_valid      (front_valid),
-      .i_front_marker     (front_marker),
-      .i_line_ts          (line_ts),
-      .i_line_gaps        (line_gaps),
-      .i_line_tap         (line_tap),
-      .i_line_tap_channels(tap_channels),
-      .i_ptr              (ptr),
-      .i_active           (active),
-      .i_advance          (advance),
-      .o_ready            (ready),
-      .o_valid            (out_valid),
-      .o_marker           (out_marker),
-      .o_sample           (out_sample),
-      .o_tap_valid        (tap_valid),
-      .o_tap_marker       (tap_marker),
-      .o_tap_samples      (tap_samples),
-      .o_event            (line_event)
+  // The front model decides each beat after the advance, so the delay buffer
+  // forms its readiness from this cycle's front
+  mbf_dbuf #(
+      .READY_AHEAD(1'b0)
+  ) u_dut (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_valid             (adc_valid),
+      .i_index             (adc_index),
+      .i_samples           (adc_samples),
+      .i_gap_count         (gap_count),
+      .i_next_valid        (next_valid),
+      .i_next_ts           (next_ts),
+      .i_next_ptr          (next_ptr),
+      .i_front_valid       (front_valid),
+      .i_front_marker      (front_marker),
+      .i_line_ts           (line_ts),
+      .i_line_gaps         (line_gaps),
+      .i_line_tap          (line_tap),
+      .i_line_tap_channels (tap_channels),
+      .i_ptr               (ptr),
+      .i_active            (active),
+      .i_advance           (advance),
+      .o_ready             (ready),
+      .i_ahead_token       (1'b0),
+      .i_ahead_ts          ('0),
+      .i_ahead_tap         (1'b0),
+      .i_ahead_tap_channels('0),
+      .i_ptr_ahead         ('0),
+      .i_active_ahead      ('0),
+      .o_valid             (out_valid),
+      .o_marker            (out_marker),
+      .o_sample            (out_sample),
+      .o_tap_valid         (tap_valid),
+      .o_tap_marker        (tap_marker),
+      .o_tap_samples       (tap_samples),
+      .o_event             (line_event)
   );
 
   // ==========================================================================
