@@ -337,64 +337,91 @@ module mbf_top
   frac_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0]     front_frac;
   logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0]      active;
   apod_weight_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] weight;
+  logic                                        ahead_valid;
+  marker_t                                     ahead_marker;
+  timestamp_t                                  ahead_ts;
+  logic                                        ahead_tap;
+  logic [NUM_TAP_CHANNELS-1:0][CHANNEL_W-1:0]  ahead_tap_channels;
+  ptr_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0]      ptr_ahead;
+  logic [1:0][NUM_CHANNELS-1:0][NUM_BEAMS-1:0] active_ahead;
   logic                                        dbuf_ready;
   logic                                        apod_ready;
   logic                                        advance;
 
-  // The front moves as one pipeline
-  assign advance = front_valid && dbuf_ready && apod_ready;
+  // --------------------------------------------------------------------------
+  // Front enable
+  // --------------------------------------------------------------------------
+  // The front moves as one pipeline. Each unit takes its own copy of the
+  // enable, so no single gate drives the whole front. The copies are kept
+  // apart in synthesis, because merged copies would bring back that gate.
+  (* keep *)logic advance_delay;
+  (* keep *)logic advance_apod;
+  (* keep *)logic advance_dbuf;
+  (* keep *)logic advance_rot;
+
+  assign advance       = front_valid && dbuf_ready && apod_ready;
+  assign advance_delay = front_valid && dbuf_ready && apod_ready;
+  assign advance_apod  = front_valid && dbuf_ready && apod_ready;
+  assign advance_dbuf  = front_valid && dbuf_ready && apod_ready;
+  assign advance_rot   = front_valid && dbuf_ready && apod_ready;
 
   mbf_delay #(
       .HAS_WAVE_TX(HAS_WAVE_TX)
   ) u_delay (
-      .i_clk              (i_clk),
-      .i_rst_n            (unit_rst_n[RESET_DELAY]),
-      .i_req_valid        (req_valid),
-      .i_req              (req),
-      .o_req_ready        (req_ready),
-      .o_lt_req           (lt_req),
-      .o_lt_bank          (lt_bank),
-      .o_lt_index         (lt_index),
-      .o_lt_word          (lt_word),
-      .i_lt_gnt           (lt_gnt),
-      .i_lt_rvalid        (lt_rvalid),
-      .i_lt_rdata         (lt_rdata),
-      .o_geo_req          (geo_req),
-      .o_geo_bank         (geo_bank),
-      .o_geo_element      (geo_element),
-      .i_geo_gnt          (geo_gnt),
-      .i_geo_rvalid       (geo_rvalid),
-      .i_geo_rdata        (geo_rdata),
-      .i_geo_scale        (geo_scale),
-      .o_setup_entry_valid(setup_entry_valid),
-      .o_setup_tag        (setup_tag),
-      .o_setup_banks      (setup_banks),
-      .o_setup_entry      (setup_entry),
-      .o_setup_origin     (setup_origin),
-      .o_setup_elem_valid (setup_elem_valid),
-      .o_setup_channel    (setup_channel),
-      .o_setup_elem       (setup_elem),
-      .o_setup_pos        (setup_pos),
-      .o_setup_done       (setup_done),
-      .o_cfg_we           (cfg_we),
-      .o_cfg_tag          (cfg_tag),
-      .o_cfg              (line_cfg_in),
-      .o_next_valid       (next_valid),
-      .o_next_ts          (next_ts),
-      .o_next_ptr         (next_ptr),
-      .o_front_valid      (front_valid),
-      .o_front_marker     (front_marker),
-      .o_front_depth      (front_depth),
-      .o_line_ts          (line_ts),
-      .o_line_gaps        (line_gaps),
-      .o_line_tap         (line_tap),
-      .o_line_tap_channels(line_tap_channels),
-      .o_ptr              (front_ptr),
-      .o_frac             (front_frac),
-      .i_active           (active),
-      .i_advance          (advance),
-      .o_event            (line_event[EVENT_DELAY]),
-      .o_setup_event      (line_event[EVENT_SETUP])
+      .i_clk               (i_clk),
+      .i_rst_n             (unit_rst_n[RESET_DELAY]),
+      .i_req_valid         (req_valid),
+      .i_req               (req),
+      .o_req_ready         (req_ready),
+      .o_lt_req            (lt_req),
+      .o_lt_bank           (lt_bank),
+      .o_lt_index          (lt_index),
+      .o_lt_word           (lt_word),
+      .i_lt_gnt            (lt_gnt),
+      .i_lt_rvalid         (lt_rvalid),
+      .i_lt_rdata          (lt_rdata),
+      .o_geo_req           (geo_req),
+      .o_geo_bank          (geo_bank),
+      .o_geo_element       (geo_element),
+      .i_geo_gnt           (geo_gnt),
+      .i_geo_rvalid        (geo_rvalid),
+      .i_geo_rdata         (geo_rdata),
+      .i_geo_scale         (geo_scale),
+      .o_setup_entry_valid (setup_entry_valid),
+      .o_setup_tag         (setup_tag),
+      .o_setup_banks       (setup_banks),
+      .o_setup_entry       (setup_entry),
+      .o_setup_origin      (setup_origin),
+      .o_setup_elem_valid  (setup_elem_valid),
+      .o_setup_channel     (setup_channel),
+      .o_setup_elem        (setup_elem),
+      .o_setup_pos         (setup_pos),
+      .o_setup_done        (setup_done),
+      .o_cfg_we            (cfg_we),
+      .o_cfg_tag           (cfg_tag),
+      .o_cfg               (line_cfg_in),
+      .o_next_valid        (next_valid),
+      .o_next_ts           (next_ts),
+      .o_next_ptr          (next_ptr),
+      .o_front_valid       (front_valid),
+      .o_front_marker      (front_marker),
+      .o_front_depth       (front_depth),
+      .o_line_ts           (line_ts),
+      .o_line_gaps         (line_gaps),
+      .o_line_tap          (line_tap),
+      .o_line_tap_channels (line_tap_channels),
+      .o_ptr               (front_ptr),
+      .o_frac              (front_frac),
+      .i_active            (active),
+      .i_advance           (advance_delay),
+      .o_ahead_valid       (ahead_valid),
+      .o_ahead_marker      (ahead_marker),
+      .o_ahead_ts          (ahead_ts),
+      .o_ahead_tap         (ahead_tap),
+      .o_ahead_tap_channels(ahead_tap_channels),
+      .o_ptr_ahead         (ptr_ahead),
+      .o_event             (line_event[EVENT_DELAY]),
+      .o_setup_event       (line_event[EVENT_SETUP])
   );
 
   // --------------------------------------------------------------------------
@@ -417,10 +444,13 @@ module mbf_top
       .i_front_valid      (front_valid),
       .i_front_marker     (front_marker),
       .i_front_depth      (front_depth),
-      .i_advance          (advance),
+      .i_advance          (advance_apod),
       .o_ready            (apod_ready),
       .o_weight           (weight),
-      .o_active           (active)
+      .o_active           (active),
+      .i_ahead_valid      (ahead_valid),
+      .i_ahead_marker     (ahead_marker),
+      .o_active_ahead     (active_ahead)
   );
 
   // --------------------------------------------------------------------------
@@ -434,32 +464,38 @@ module mbf_top
   ring_sample_t [NUM_TAP_CHANNELS-1:0]         tap_samples;
 
   mbf_dbuf u_dbuf (
-      .i_clk              (i_clk),
-      .i_rst_n            (unit_rst_n[RESET_DBUF]),
-      .i_valid            (cond_valid),
-      .i_index            (cond_index),
-      .i_samples          (cond_samples),
-      .i_gap_count        (gap_count),
-      .i_next_valid       (next_valid),
-      .i_next_ts          (next_ts),
-      .i_next_ptr         (next_ptr),
-      .i_front_valid      (front_valid),
-      .i_front_marker     (front_marker),
-      .i_line_ts          (line_ts),
-      .i_line_gaps        (line_gaps),
-      .i_line_tap         (line_tap),
-      .i_line_tap_channels(line_tap_channels),
-      .i_ptr              (front_ptr),
-      .i_active           (active),
-      .i_advance          (advance),
-      .o_ready            (dbuf_ready),
-      .o_valid            (window_valid),
-      .o_marker           (window_marker),
-      .o_sample           (window_sample),
-      .o_tap_valid        (tap_valid),
-      .o_tap_marker       (tap_marker),
-      .o_tap_samples      (tap_samples),
-      .o_event            (line_event[EVENT_DBUF])
+      .i_clk               (i_clk),
+      .i_rst_n             (unit_rst_n[RESET_DBUF]),
+      .i_valid             (cond_valid),
+      .i_index             (cond_index),
+      .i_samples           (cond_samples),
+      .i_gap_count         (gap_count),
+      .i_next_valid        (next_valid),
+      .i_next_ts           (next_ts),
+      .i_next_ptr          (next_ptr),
+      .i_front_valid       (front_valid),
+      .i_front_marker      (front_marker),
+      .i_line_ts           (line_ts),
+      .i_line_gaps         (line_gaps),
+      .i_line_tap          (line_tap),
+      .i_line_tap_channels (line_tap_channels),
+      .i_ptr               (front_ptr),
+      .i_active            (active),
+      .i_advance           (advance_dbuf),
+      .o_ready             (dbuf_ready),
+      .i_ahead_token       (ahead_marker.token),
+      .i_ahead_ts          (ahead_ts),
+      .i_ahead_tap         (ahead_tap),
+      .i_ahead_tap_channels(ahead_tap_channels),
+      .i_ptr_ahead         (ptr_ahead),
+      .i_active_ahead      (active_ahead),
+      .o_valid             (window_valid),
+      .o_marker            (window_marker),
+      .o_sample            (window_sample),
+      .o_tap_valid         (tap_valid),
+      .o_tap_marker        (tap_marker),
+      .o_tap_samples       (tap_samples),
+      .o_event             (line_event[EVENT_DBUF])
   );
 
   // --------------------------------------------------------------------------
@@ -487,7 +523,7 @@ module mbf_top
       .i_front_depth      (front_depth),
       .i_frac             (front_frac),
       .i_weight           (weight),
-      .i_advance          (advance),
+      .i_advance          (advance_rot),
       .i_valid            (window_valid),
       .i_marker           (window_marker),
       .i_sample           (window_sample),
@@ -658,6 +694,12 @@ module mbf_top
 
   a_advance_needs_front :
   assert property (@(posedge i_clk) disable iff (!check_rst_n) advance |-> front_valid);
+
+  // The activity formed a cycle ahead agrees with that of this cycle
+  a_active_ahead :
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
+      $past(check_rst_n) && front_valid
+      |-> active == $past(advance ? active_ahead[1] : active_ahead[0]));
 
   // --------------------------------------------------------------------------
   // Line switch
