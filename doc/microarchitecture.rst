@@ -82,7 +82,9 @@ window. The front advances when all three agree::
    advance = front_valid & dbuf_ready & apod_ready
 
 Every F0 register of the delay, aperture, delay-buffer and rotation units moves
-only on ``advance``, so the front stalls as a whole. On ``advance`` the delay
+only on ``advance``, so the front stalls as a whole. The readiness of the delay
+buffer is registered a cycle ahead (section 4.1), and each unit takes its own
+copy of ``advance``, so the enable is a few gates from registers. On ``advance`` the delay
 buffer registers the selected samples into stage F1, and the NCO of every beam
 registers the frequency and phase of the same sample. The rotation unit loads
 its F1 copies of the fraction and weight in every cycle, because ``advance``
@@ -304,7 +306,7 @@ in flight.
 4.1 Front handshake
 -------------------
 
-``o_ready`` is combinational from the F0 inputs and the buffer state. It is
+``o_ready`` is formed from registers only. It is
 always high for a token beat. For a line beat it is low while the windows
 load after a line switch and while a needed pair (``i_active`` high, or beam 0
 of a tap channel on a tap line) has its sample outside the ring or not yet
@@ -312,6 +314,41 @@ loaded. It does not depend on ``i_advance``. Once the word holding the last
 needed sample is complete at the input, ``o_ready`` rises within 24 cycles,
 except during a line switch, which costs the front at most 10 cycles (section
 3.5 of the datapath).
+
+The readiness of each channel, the token marker and the line match are
+registered a cycle ahead. In every cycle they are formed twice, once for the
+front, windows and weight sets that an advance in this cycle leaves and once
+for those that a hold leaves, and ``i_advance`` selects one of the two at the
+register. ``o_ready`` is then the token register ORed with the match register
+ANDed with the readiness registers of the channels. The delay engine and the
+aperture engine supply the terms of the next cycle on the following ports.
+
+.. list-table:: Terms of the next cycle
+   :header-rows: 1
+
+   * - Port
+     - Source
+     - Meaning
+   * - ``i_ahead_token``, ``i_ahead_ts``, ``i_ahead_tap``,
+       ``i_ahead_tap_channels``
+     - delay engine
+     - Fields of the beat that enters F0 on the next enable
+   * - ``i_ptr_ahead``
+     - delay engine
+     - Pointers of F0 after the next enable (unchanged for an empty beat or a
+       token)
+   * - ``i_active_ahead[1]``, ``i_active_ahead[0]``
+     - aperture engine
+     - ``i_active`` of the next cycle if the front advances in this cycle, and
+       if it holds
+
+The delay engine also moves its front while F0 is empty, so in that case the
+held outcome takes the beat ahead as well. The readiness of a channel is low
+in the first cycle after reset, when no window holds a line. The checks
+compare every registered term with the term formed from the current front in
+the same cycle. With ``READY_AHEAD`` cleared the buffer forms ``o_ready`` from
+the current front instead, which a testbench that decides each beat only after
+the advance needs.
 
 The pointers of all four beams set the window base of a channel, also those
 of beams that the line does not use. The delay engine must keep the pointers
