@@ -340,35 +340,55 @@ module mbf_dbuf_chan
   // needed, its sample is loaded, or its index is so far above the base that
   // it is a window error whatever the step, so the pair never waits for data
   // the buffer cannot hold.
+  //
+  // The restart and the step of the window come late, from the line match of
+  // the front, so the readiness is formed for a kept, a stepped and a
+  // restarted window side by side and they only select the result.
   logic [1:0] ready_case;
   logic       ready_r;
 
   for (genvar k = 0; k < 2; k++) begin : g_case
-    logic                              shift_case;
-    pos_t                              fill_pos;
-    logic          [FILL_W-1:0]        fill_case;
-    ptr_t                              base_case;
-    logic          [NUM_BEAMS-1:0]     pair_case;
+    pos_t                           fill_keep_pos;
+    pos_t                           fill_step_pos;
+    logic           [   FILL_W-1:0] fill_keep;
+    logic           [   FILL_W-1:0] fill_step;
+    ptr_t                           fill_step_above;
+    logic                           step_case;
+    logic           [NUM_BEAMS-1:0] pair_keep;
+    logic           [NUM_BEAMS-1:0] pair_step;
+    logic           [NUM_BEAMS-1:0] pair_restart;
 
-    assign shift_case = (k == 1) && i_shift_ahead && step;
-    assign fill_pos   = read_pending_r ? read_offset_r - pos_t'(shift_case) + pos_t'(RING_WORD_SAMPLES)
-                                       : pos_t'(fill_r) - pos_t'(shift_case);
-    assign fill_case  = (i_restart_ahead[k] || (fill_pos < 0)) ? '0 : fill_pos[FILL_W-1:0];
-    assign base_case  = i_restart_ahead[k] ? i_restart_base : base_r;
+    // Fill after a kept and after a stepped window
+    assign fill_keep_pos   = read_pending_r ? read_offset_r + pos_t'(RING_WORD_SAMPLES)
+                                            : pos_t'(fill_r);
+    assign fill_step_pos   = fill_keep_pos - pos_t'(1);
+    assign fill_keep       = (fill_keep_pos < 0) ? '0 : fill_keep_pos[FILL_W-1:0];
+    assign fill_step       = (fill_step_pos < 0) ? '0 : fill_step_pos[FILL_W-1:0];
+    assign fill_step_above = ptr_t'(fill_step) + ptr_t'(1);
+
+    assign step_case = (k == 1) && i_shift_ahead && step;
 
     for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_pair
       ptr_t ptr_case;
-      ptr_t distance_case;
+      ptr_t distance_keep;
+      ptr_t distance_restart;
 
       // The delay engine moves its front while F0 is empty
-      assign ptr_case      = ((k == 1) || !i_front_held) ? i_ptr_ahead[b] : i_ptr[b];
-      assign distance_case = ptr_case - base_case
-                           - ptr_t'(shift_case && !i_restart_ahead[k]);
-      assign pair_case[b]  = !i_need_ahead[k][b] || (distance_case >= ptr_t'(VIEW_SAMPLES))
-                          || (distance_case < ptr_t'(fill_case));
+      assign ptr_case         = ((k == 1) || !i_front_held) ? i_ptr_ahead[b] : i_ptr[b];
+      assign distance_keep    = ptr_case - base_r;
+      assign distance_restart = ptr_case - i_restart_base;
+
+      // A stepped base is one higher, so the distance is one lower and wraps at zero
+      assign pair_keep[b]    = !i_need_ahead[k][b] || (distance_keep >= ptr_t'(VIEW_SAMPLES))
+                            || (distance_keep < ptr_t'(fill_keep));
+      assign pair_step[b]    = !i_need_ahead[k][b] || (distance_keep == '0)
+                            || (distance_keep >= ptr_t'(VIEW_SAMPLES + 1))
+                            || (distance_keep < fill_step_above);
+      assign pair_restart[b] = !i_need_ahead[k][b] || (distance_restart >= ptr_t'(VIEW_SAMPLES));
     end
 
-    assign ready_case[k] = &pair_case;
+    assign ready_case[k] = i_restart_ahead[k] ? (&pair_restart)
+                         : (step_case ? (&pair_step) : (&pair_keep));
   end
 
   // Readiness right after reset is left low, since the window has no line
