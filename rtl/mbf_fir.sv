@@ -10,14 +10,20 @@ module mbf_fir
     localparam int LANES    = 2,
     localparam int COMPS    = 2,
     localparam int GROUPS   = FIR_TAPS / 4,
+    localparam int PIECES   = 4,
     localparam int PROD_W   = DATA_W + FIR_COEF_W,
-    localparam int SUM1_W   = PROD_W + 2,
-    localparam int SUM2_W   = PROD_W + 4,
     localparam int ACC_W    = PROD_W + 5,
     localparam int COEF_FRAC = FIR_COEF_W - 2,
     localparam int COEF_SPLIT = FIR_COEF_W / 2,
-    localparam int LOW_PROD_W = DATA_W + COEF_SPLIT + 1,
-    localparam int HIGH_PROD_W = DATA_W + FIR_COEF_W - COEF_SPLIT
+    localparam int OPERAND_SPLIT = 12,
+    localparam int FIELD_SPLIT = OPERAND_SPLIT + COEF_SPLIT,
+    localparam int OPERAND_PART_W = DATA_W - OPERAND_SPLIT,
+    localparam int COEF_PART_W = COEF_SPLIT + 1,
+    localparam int PIECE_W = OPERAND_PART_W + COEF_SPLIT,
+    localparam int LOW1_W = FIELD_SPLIT + 4,
+    localparam int HIGH1_W = PIECE_W + 2,
+    localparam int LOW2_W = LOW1_W + 3,
+    localparam int HIGH2_W = ACC_W - FIELD_SPLIT
 ) (
     input  logic                                                    i_clk,
     input  logic                                                    i_rst_n,
@@ -34,7 +40,6 @@ module mbf_fir
 );
 
   typedef logic signed [DATA_W-1:0] data_t;
-  typedef logic signed [PROD_W-1:0] prod_t;
 
   // --------------------------------------------------------------------------
   // Sample histories
@@ -156,27 +161,44 @@ module mbf_fir
   // --------------------------------------------------------------------------
   // Multipliers, 128 in all
   // --------------------------------------------------------------------------
-  // Every multiplier forms two partial products, one for each half of the
-  // coefficient, and the adder tree adds them in. This keeps a short final
-  // adder behind each multiplier.
-  typedef logic signed [LOW_PROD_W-1:0] low_prod_t;
-  typedef logic signed [HIGH_PROD_W-1:0] high_prod_t;
+  // Operand and coefficient are both cut in two, and every multiplier forms
+  // the four piece products. Each piece has a short final adder, and the
+  // adder tree adds the pieces at their offsets.
+  typedef logic signed [OPERAND_PART_W-1:0] operand_part_t;
+  typedef logic signed [COEF_PART_W-1:0] coef_part_t;
+  typedef logic signed [PIECE_W-1:0] piece_t;
 
-  low_prod_t  product_low_r [LANES][COMPS][FIR_TAPS];
-  high_prod_t product_high_r[LANES][COMPS][FIR_TAPS];
-  logic       borrow_r;
+  operand_part_t operand_part[LANES][COMPS][FIR_TAPS][2];
+  coef_part_t    coef_part   [FIR_TAPS][2];
+
+  always_comb begin
+    for (int t = 0; t < FIR_TAPS; t++) begin
+      coef_part[t][0] = $signed({1'b0, coef_r[t][COEF_SPLIT-1:0]});
+      coef_part[t][1] = COEF_PART_W'($signed(coef_r[t][FIR_COEF_W-1:COEF_SPLIT]));
+      for (int l = 0; l < LANES; l++) begin
+        for (int c = 0; c < COMPS; c++) begin
+          operand_part[l][c][t][0] = $signed({1'b0, operand_r[l][c][t][OPERAND_SPLIT-1:0]});
+          operand_part[l][c][t][1] = $signed(operand_r[l][c][t][DATA_W-1:OPERAND_SPLIT]);
+        end
+      end
+    end
+  end
+
+  // Piece 2h+k is operand half h times coefficient half k
+  piece_t product_r[LANES][COMPS][FIR_TAPS][PIECES];
+  logic   borrow_r;
 
   always_ff @(posedge i_clk) begin
     borrow_r <= operand_borrow_r;
     for (int l = 0; l < LANES; l++) begin
       for (int c = 0; c < COMPS; c++) begin
         for (int t = 0; t < FIR_TAPS; t++) begin
-          product_low_r[l][c][t] <= LOW_PROD_W'(operand_r[l][c][t]) * $signed(
-              {1'b0, coef_r[t][COEF_SPLIT-1:0]}
-          );
-          product_high_r[l][c][t] <= HIGH_PROD_W'(operand_r[l][c][t]) * HIGH_PROD_W'($signed(
-              coef_r[t][FIR_COEF_W-1:COEF_SPLIT]
-          ));
+          for (int h = 0; h < 2; h++) begin
+            for (int k = 0; k < 2; k++) begin
+              product_r[l][c][t][2*h+k] <= PIECE_W'(operand_part[l][c][t][h])
+                  * PIECE_W'(coef_part[t][k]);
+            end
+          end
         end
       end
     end
@@ -185,29 +207,58 @@ module mbf_fir
   // --------------------------------------------------------------------------
   // Adder tree
   // --------------------------------------------------------------------------
-  logic signed [  SUM1_W-1:0] sum1_r    [LANES][COMPS] [GROUPS];
-  logic signed [  SUM2_W-1:0] sum2_r    [LANES][COMPS] [     2];
-  logic signed [RESULT_W-1:0] tree_r    [LANES][COMPS];
-  logic signed [RESULT_W-1:0] tree_low_r[LANES][COMPS];
+  // Sums are kept in two fields split at bit FIELD_SPLIT. The low field is
+  // unsigned and carries into the high field only in the last stage, so no
+  // stage has a carry chain over the whole product width.
+  typedef logic [LOW1_W-1:0] low1_t;
+  typedef logic signed [HIGH1_W-1:0] high1_t;
 
-  logic signed [  SUM1_W-1:0] group_sum [LANES][COMPS] [GROUPS];
-  logic signed [  SUM1_W-1:0] last_term [LANES][COMPS];
+  localparam low1_t ROUND = LOW1_W'(1) << (COEF_FRAC - 1);
+
+  // Piece 0 lies wholly in the low field, piece 3 wholly in the high field
+  function automatic low1_t low_field(input logic [FIELD_SPLIT-1:0] low_low,
+                                      input logic [OPERAND_SPLIT-1:0] low_high,
+                                      input logic [COEF_SPLIT-1:0] high_low);
+    low_field = LOW1_W'(low_low) + (LOW1_W'(low_high) << COEF_SPLIT)
+        + (LOW1_W'(high_low) << OPERAND_SPLIT);
+  endfunction
+
+  function automatic high1_t high_field(input piece_t low_high, input piece_t high_low,
+                                        input piece_t high_high);
+    high_field = HIGH1_W'(high_high) + HIGH1_W'(low_high >>> OPERAND_SPLIT)
+        + HIGH1_W'(high_low >>> COEF_SPLIT);
+  endfunction
+
+  low1_t                        low1_r    [LANES][COMPS] [GROUPS];
+  high1_t                       high1_r   [LANES][COMPS] [GROUPS];
+  logic        [  LOW2_W-1:0]   low2_r    [LANES][COMPS];
+  logic signed [ HIGH2_W-1:0]   high2_r   [LANES][COMPS];
+  logic signed [RESULT_W-1:0]   tree_r    [LANES][COMPS];
+  logic signed [RESULT_W-1:0]   tree_low_r[LANES][COMPS];
+
+  low1_t                        group_low [LANES][COMPS] [GROUPS];
+  high1_t                       group_high[LANES][COMPS] [GROUPS];
 
   // A borrowed cycle leaves the tap-31 product out of the tree
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       for (int c = 0; c < COMPS; c++) begin
         for (int g = 0; g < GROUPS; g++) begin
-          group_sum[l][c][g] = '0;
+          group_low[l][c][g]  = '0;
+          group_high[l][c][g] = '0;
           for (int k = 0; k < 4; k++) begin
             if (!(borrow_r && (4 * g + k == FIR_TAPS - 1))) begin
-              group_sum[l][c][g] += (SUM1_W'(product_high_r[l][c][4*g+k]) <<< COEF_SPLIT)
-                  + SUM1_W'(product_low_r[l][c][4*g+k]);
+              group_low[l][c][g] += low_field(
+                  product_r[l][c][4*g+k][0][FIELD_SPLIT-1:0],
+                  product_r[l][c][4*g+k][1][OPERAND_SPLIT-1:0],
+                  product_r[l][c][4*g+k][2][COEF_SPLIT-1:0]
+              );
+              group_high[l][c][g] += high_field(
+                  product_r[l][c][4*g+k][1], product_r[l][c][4*g+k][2], product_r[l][c][4*g+k][3]
+              );
             end
           end
         end
-        last_term[l][c] = (SUM1_W'(product_high_r[l][c][FIR_TAPS-1]) <<< COEF_SPLIT)
-            + SUM1_W'(product_low_r[l][c][FIR_TAPS-1]);
       end
     end
   end
@@ -215,13 +266,22 @@ module mbf_fir
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
       for (int c = 0; c < COMPS; c++) begin
-        sum1_r[l][c] <= group_sum[l][c];
-        for (int h = 0; h < 2; h++) begin
-          sum2_r[l][c][h] <= SUM2_W'(sum1_r[l][c][4*h]) + SUM2_W'(sum1_r[l][c][4*h+1])
-              + SUM2_W'(sum1_r[l][c][4*h+2]) + SUM2_W'(sum1_r[l][c][4*h+3]);
-        end
-        tree_r[l][c]     <= RESULT_W'((ACC_W'(sum2_r[l][c][0]) + ACC_W'(sum2_r[l][c][1])
-            + ACC_W'(1 << (COEF_FRAC - 1))) >>> COEF_FRAC);
+        low1_r[l][c]  <= group_low[l][c];
+        high1_r[l][c] <= group_high[l][c];
+
+        low2_r[l][c]  <= LOW2_W'(low1_r[l][c][0]) + LOW2_W'(low1_r[l][c][1])
+            + LOW2_W'(low1_r[l][c][2]) + LOW2_W'(low1_r[l][c][3])
+            + LOW2_W'(low1_r[l][c][4]) + LOW2_W'(low1_r[l][c][5])
+            + LOW2_W'(low1_r[l][c][6]) + LOW2_W'(low1_r[l][c][7]) + LOW2_W'(ROUND);
+        high2_r[l][c] <= HIGH2_W'(high1_r[l][c][0]) + HIGH2_W'(high1_r[l][c][1])
+            + HIGH2_W'(high1_r[l][c][2]) + HIGH2_W'(high1_r[l][c][3])
+            + HIGH2_W'(high1_r[l][c][4]) + HIGH2_W'(high1_r[l][c][5])
+            + HIGH2_W'(high1_r[l][c][6]) + HIGH2_W'(high1_r[l][c][7]);
+
+        tree_r[l][c] <= $signed({
+            high2_r[l][c] + $signed({1'b0, low2_r[l][c][LOW2_W-1:FIELD_SPLIT]}),
+            low2_r[l][c][FIELD_SPLIT-1:COEF_FRAC]
+        });
         tree_low_r[l][c] <= tree_r[l][c];
       end
     end
@@ -230,17 +290,30 @@ module mbf_fir
   // --------------------------------------------------------------------------
   // First-sample path on the borrowed multipliers
   // --------------------------------------------------------------------------
-  prod_t                      first_prod1_r [LANES][COMPS];
-  prod_t                      first_prod2_r [LANES][COMPS];
-  logic signed [RESULT_W-1:0] first_result_r[LANES][COMPS];
+  low1_t                                    first_low_r     [LANES][COMPS];
+  high1_t                                   first_high_r    [LANES][COMPS];
+  high1_t                                   first_upper_r   [LANES][COMPS];
+  logic        [FIELD_SPLIT-COEF_FRAC-1:0]  first_fraction_r[LANES][COMPS];
+  logic signed [           RESULT_W-1:0]    first_result_r  [LANES][COMPS];
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
       for (int c = 0; c < COMPS; c++) begin
-        first_prod1_r[l][c] <= PROD_W'(last_term[l][c]);
-        first_prod2_r[l][c] <= first_prod1_r[l][c];
-        first_result_r[l][c] <= RESULT_W'((ACC_W'(first_prod2_r[l][c])
-            + ACC_W'(1 << (COEF_FRAC - 1))) >>> COEF_FRAC);
+        first_low_r[l][c]  <= low_field(
+            product_r[l][c][FIR_TAPS-1][0][FIELD_SPLIT-1:0],
+            product_r[l][c][FIR_TAPS-1][1][OPERAND_SPLIT-1:0],
+            product_r[l][c][FIR_TAPS-1][2][COEF_SPLIT-1:0]
+        ) + ROUND;
+        first_high_r[l][c] <= high_field(
+            product_r[l][c][FIR_TAPS-1][1], product_r[l][c][FIR_TAPS-1][2],
+            product_r[l][c][FIR_TAPS-1][3]
+        );
+
+        first_upper_r[l][c] <= first_high_r[l][c]
+            + HIGH1_W'($signed({1'b0, first_low_r[l][c][LOW1_W-1:FIELD_SPLIT]}));
+        first_fraction_r[l][c] <= first_low_r[l][c][FIELD_SPLIT-1:COEF_FRAC];
+
+        first_result_r[l][c] <= RESULT_W'($signed({first_upper_r[l][c], first_fraction_r[l][c]}));
       end
     end
   end
