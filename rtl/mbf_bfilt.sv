@@ -33,8 +33,13 @@ module mbf_bfilt
   localparam logic [RESIDUAL_W+GAIN_W-1:0] RESIDUAL_HALF = 1 << (RESIDUAL_FRAC - 1);
   localparam int GAIN_FRAC = 16;
   localparam int GAIN_PROD_W = FIR_OUT_W + GAIN_W + 1;
-  localparam int GAIN_SPLIT = GAIN_W / 2;
-  localparam int PARTIAL_W = FIR_OUT_W + GAIN_SPLIT + 1;
+  localparam int FIR_SPLIT = FIR_OUT_W / 2;
+  localparam int GAIN_DIGIT_W = 4;
+  localparam int GAIN_DIGITS = GAIN_W / GAIN_DIGIT_W;
+  localparam int PIECE_W = FIR_OUT_W - FIR_SPLIT + GAIN_DIGIT_W + 1;
+  localparam int FIELD_SPLIT = 24;
+  localparam int FIELD_LOW_W = FIELD_SPLIT + 4;
+  localparam int FIELD_HIGH_W = GAIN_PROD_W - FIELD_SPLIT;
   localparam int OUT_SHIFT = 20;
   localparam int GAIN_INDEX_W = $clog2(GAIN_ENTRIES);
   localparam int GAIN_STEP_W = GAIN_W + GAIN_FRAC + 2;
@@ -371,31 +376,82 @@ module mbf_bfilt
   // --------------------------------------------------------------------------
   // Gain multiply, rounding and saturation
   // --------------------------------------------------------------------------
-  // The filter result and the gain are registered, and the gain is
-  // multiplied in two halves whose products are added in the next cycle.
+  // Each half of the registered filter result is multiplied by every 4-bit
+  // digit of the gain. The next stage adds the pieces in two fields split at
+  // bit FIELD_SPLIT, and the low field carries into the high one only at the
+  // output, so neither stage has a carry chain over the whole product.
+  localparam logic [FIELD_LOW_W-1:0] OUT_HALF = FIELD_LOW_W'(1) << (OUT_SHIFT - 1);
+
+  typedef logic signed [PIECE_W-1:0] gain_piece_t;
+
   logic signed [FIR_OUT_W-1:0] fir_result_r[NUM_BEAMS][COMPS];
   gain_t gain_mul_r;
-  logic signed [GAIN_SPLIT:0] gain_low;
-  logic signed [GAIN_W-GAIN_SPLIT:0] gain_high;
-  logic signed [PARTIAL_W-1:0] partial_low_r[NUM_BEAMS][COMPS];
-  logic signed [PARTIAL_W-1:0] partial_high_r[NUM_BEAMS][COMPS];
-  logic signed [GAIN_PROD_W-1:0] gain_product_r[NUM_BEAMS][COMPS];
+  logic signed [FIR_OUT_W-FIR_SPLIT:0] fir_part[NUM_BEAMS][COMPS][2];
+  logic signed [GAIN_DIGIT_W:0] gain_digit[GAIN_DIGITS];
+  gain_piece_t gain_piece_r[NUM_BEAMS][COMPS][2][GAIN_DIGITS];
+  logic [FIELD_LOW_W-1:0] field_low[NUM_BEAMS][COMPS];
+  logic signed [FIELD_HIGH_W-1:0] field_high[NUM_BEAMS][COMPS];
+  logic [FIELD_LOW_W-1:0] field_low_r[NUM_BEAMS][COMPS];
+  logic signed [FIELD_HIGH_W-1:0] field_high_r[NUM_BEAMS][COMPS];
+  logic signed [FIELD_HIGH_W-1:0] upper[NUM_BEAMS][COMPS];
   logic signed [GAIN_PROD_W-OUT_SHIFT:0] scaled[NUM_BEAMS][COMPS];
   logic [NUM_BEAMS-1:0][COMPS-1:0][IQ_W-1:0] saturated;
   logic [NUM_BEAMS-1:0][COMPS-1:0] clipped;
 
-  assign gain_low  = {1'b0, gain_mul_r[GAIN_SPLIT-1:0]};
-  assign gain_high = {1'b0, gain_mul_r[GAIN_W-1:GAIN_SPLIT]};
+  always_comb begin
+    for (int d = 0; d < GAIN_DIGITS; d++) begin
+      gain_digit[d] = $signed({1'b0, gain_mul_r[d*GAIN_DIGIT_W+:GAIN_DIGIT_W]});
+    end
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      for (int c = 0; c < COMPS; c++) begin
+        fir_part[b][c][0] = $signed({1'b0, fir_result_r[b][c][FIR_SPLIT-1:0]});
+        fir_part[b][c][1] = (FIR_OUT_W - FIR_SPLIT + 1)'($signed(
+            fir_result_r[b][c][FIR_OUT_W-1:FIR_SPLIT]
+        ));
+      end
+    end
+  end
+
+  // Pieces of the low half that end below the split add nothing to the high
+  // field, and those of the high half that start at or above it nothing to
+  // the low field.
+  always_comb begin
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      for (int c = 0; c < COMPS; c++) begin
+        field_low[b][c]  = OUT_HALF;
+        field_high[b][c] = '0;
+        for (int h = 0; h < 2; h++) begin
+          for (int d = 0; d < GAIN_DIGITS; d++) begin
+            if (h * FIR_SPLIT + d * GAIN_DIGIT_W >= FIELD_SPLIT) begin
+              field_high[b][c] += FIELD_HIGH_W'(gain_piece_r[b][c][h][d])
+                  <<< (h * FIR_SPLIT + d * GAIN_DIGIT_W - FIELD_SPLIT);
+            end else begin
+              field_low[b][c] += (FIELD_LOW_W'(gain_piece_r[b][c][h][d])
+                  & ((FIELD_LOW_W'(1) << (FIELD_SPLIT - h * FIR_SPLIT - d * GAIN_DIGIT_W)) - 1'b1))
+                  << (h * FIR_SPLIT + d * GAIN_DIGIT_W);
+              if (h == 1 || FIR_SPLIT + (d + 1) * GAIN_DIGIT_W > FIELD_SPLIT) begin
+                field_high[b][c] += FIELD_HIGH_W'(gain_piece_r[b][c][h][d]
+                    >>> (FIELD_SPLIT - h * FIR_SPLIT - d * GAIN_DIGIT_W));
+              end
+            end
+          end
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     gain_mul_r <= gain_eff_r[GAIN_MUL_STAGE];
     for (int b = 0; b < NUM_BEAMS; b++) begin
       for (int c = 0; c < COMPS; c++) begin
         fir_result_r[b][c] <= fir_result[b][c];
-        partial_low_r[b][c] <= PARTIAL_W'(fir_result_r[b][c]) * gain_low;
-        partial_high_r[b][c] <= PARTIAL_W'(fir_result_r[b][c]) * gain_high;
-        gain_product_r[b][c] <= (GAIN_PROD_W'(partial_high_r[b][c]) <<< GAIN_SPLIT) +
-            GAIN_PROD_W'(partial_low_r[b][c]);
+        for (int h = 0; h < 2; h++) begin
+          for (int d = 0; d < GAIN_DIGITS; d++) begin
+            gain_piece_r[b][c][h][d] <= PIECE_W'(fir_part[b][c][h]) * PIECE_W'(gain_digit[d]);
+          end
+        end
+        field_low_r[b][c]  <= field_low[b][c];
+        field_high_r[b][c] <= field_high[b][c];
       end
     end
   end
@@ -403,8 +459,11 @@ module mbf_bfilt
   always_comb begin
     for (int b = 0; b < NUM_BEAMS; b++) begin
       for (int c = 0; c < COMPS; c++) begin
-        scaled[b][c] = (GAIN_PROD_W - OUT_SHIFT + 1)'((gain_product_r[b][c]
-            + GAIN_PROD_W'(1 << (OUT_SHIFT - 1))) >>> OUT_SHIFT);
+        upper[b][c] = field_high_r[b][c]
+            + FIELD_HIGH_W'($signed({1'b0, field_low_r[b][c][FIELD_LOW_W-1:FIELD_SPLIT]}));
+        scaled[b][c] = (GAIN_PROD_W - OUT_SHIFT + 1)'($signed(
+            {upper[b][c], field_low_r[b][c][FIELD_SPLIT-1:OUT_SHIFT]}
+        ));
         if (scaled[b][c] > $signed({{(GAIN_PROD_W - OUT_SHIFT + 1 - IQ_W) {1'b0}}, IQ_MAX})) begin
           saturated[b][c] = IQ_MAX;
           clipped[b][c]   = 1'b1;
