@@ -279,7 +279,7 @@ module mbf_fir
             + HIGH2_W'(high1_r[l][c][6]) + HIGH2_W'(high1_r[l][c][7]);
 
         tree_r[l][c] <= $signed({
-            high2_r[l][c] + $signed({1'b0, low2_r[l][c][LOW2_W-1:FIELD_SPLIT]}),
+            high2_r[l][c] + HIGH2_W'($signed({1'b0, low2_r[l][c][LOW2_W-1:FIELD_SPLIT]})),
             low2_r[l][c][FIELD_SPLIT-1:COEF_FRAC]
         });
         tree_low_r[l][c] <= tree_r[l][c];
