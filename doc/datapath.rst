@@ -1253,10 +1253,18 @@ The input ``x`` is ``beam_sum_t`` (26-bit signed). The CIC output for output
 where ``h_R`` is the convolution of four boxcars of ``R`` ones. ``|y_j| < 2^41``,
 so ``y_j`` is exact in 42 bits. The hardware forms it with four integrators
 (43 bits, wrapping) at the input rate and four combs with a differential delay
-of one at the decimated rate, which gives the same value. The extra bit keeps
+of one at the decimated rate, which gives the same value. The first two combs
+are formed as one second-order stage ``x - 2 x' + x''``. The extra bit keeps
 the rounding offset of the next step, which is added in the comb, from
 wrapping. With ``R = 1`` the
 output equals the input.
+
+Every sum of the CIC is split into a low half of 22 bits and a high half of
+21 bits. The low half registers its carry (a signed carry of -2 to 1 in the
+combs), and the high half adds it a cycle later. Because the sums wrap modulo
+``2^43``, the split sums equal the full ones. The low half of the result is
+held for a cycle to meet its high half, so the CIC output has the timing of a
+full-width sum.
 
 8.3 Normalization
 -----------------
