@@ -47,6 +47,12 @@ module mbf_apod_accept
   localparam int C_W = C_FULL_W - PRODUCT_SHIFT;
   localparam int A_W = A_FULL_W - PRODUCT_SHIFT;
   localparam int DIV_W = A_W - 1;
+  localparam int EDGE_LOW_W = 8;
+  localparam int EDGE_PART_W = EDGE_W - EDGE_LOW_W;
+  localparam int STEP_LOW_W = STEP_W / 2;
+  localparam int V_LOW_W = V_W / 2;
+  localparam int A_PIECE_W = EDGE_PART_W + STEP_LOW_W + 2;
+  localparam int C_PIECE_W = EDGE_PART_W + V_LOW_W + 2;
   localparam int REM_W = DIV_W + 1;
   localparam int TRIAL_W = DIV_W + 3;
   localparam int FEED_W = 3;
@@ -62,6 +68,7 @@ module mbf_apod_accept
   typedef struct packed {
     logic [DIV_W-1:0]  remainder;
     logic [DIV_W-1:0]  divisor;
+    logic [DIV_W+1:0]  triple;
     logic [ZONE_W-1:0] quotient;
     logic [FEED_W-1:0] feed;
     logic              a_pos;
@@ -121,24 +128,75 @@ module mbf_apod_accept
   // --------------------------------------------------------------------------
   // A2 and A3: cross products, z A + C 2^10 >= 0 accepts zone z on an edge
   // --------------------------------------------------------------------------
-  logic signed [A_TERM_W-1:0] slope_x_r [NUM_BEAMS][EDGES];
-  logic signed [A_TERM_W-1:0] slope_z_r [NUM_BEAMS][EDGES];
-  logic signed [C_TERM_W-1:0] offset_x_r[NUM_BEAMS][EDGES];
-  logic signed [C_TERM_W-1:0] offset_z_r[NUM_BEAMS][EDGES];
-  logic signed [     A_W-1:0] slope_r   [NUM_BEAMS][EDGES];
-  logic signed [     C_W-1:0] offset_r  [NUM_BEAMS][EDGES];
+  // A2 forms the cross products of the upper and lower parts of edge and
+  // operand separately, and A3 adds them up in their weights.
+  logic signed [EDGE_PART_W-1:0] edge_x_high  [EDGES];
+  logic signed [EDGE_PART_W-1:0] edge_z_high  [EDGES];
+  logic signed [   EDGE_LOW_W:0] edge_x_low   [EDGES];
+  logic signed [   EDGE_LOW_W:0] edge_z_low   [EDGES];
+  logic signed [  A_PIECE_W-1:0] slope_part_r [NUM_BEAMS][EDGES][4];
+  logic signed [  C_PIECE_W-1:0] offset_part_r[NUM_BEAMS][EDGES][4];
+  logic signed [        A_W-1:0] slope_r      [NUM_BEAMS][EDGES];
+  logic signed [        C_W-1:0] offset_r     [NUM_BEAMS][EDGES];
+
+  always_comb begin
+    for (int e = 0; e < EDGES; e++) begin
+      edge_x_high[e] = edge_x_r[e][EDGE_W-1:EDGE_LOW_W];
+      edge_z_high[e] = edge_z_r[e][EDGE_W-1:EDGE_LOW_W];
+      edge_x_low[e]  = $signed({1'b0, edge_x_r[e][EDGE_LOW_W-1:0]});
+      edge_z_low[e]  = $signed({1'b0, edge_z_r[e][EDGE_LOW_W-1:0]});
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < NUM_BEAMS; b++) begin
+      logic signed [STEP_W-STEP_LOW_W-1:0] step_x_high;
+      logic signed [STEP_W-STEP_LOW_W-1:0] step_z_high;
+      logic signed [         STEP_LOW_W:0] step_x_low;
+      logic signed [         STEP_LOW_W:0] step_z_low;
+      logic signed [     V_W-V_LOW_W-1:0] focus_x_high;
+      logic signed [     V_W-V_LOW_W-1:0] focus_z_high;
+      logic signed [            V_LOW_W:0] focus_x_low;
+      logic signed [            V_LOW_W:0] focus_z_low;
+      step_x_high  = i_step_x[b][STEP_W-1:STEP_LOW_W];
+      step_z_high  = i_step_z[b][STEP_W-1:STEP_LOW_W];
+      step_x_low   = $signed({1'b0, i_step_x[b][STEP_LOW_W-1:0]});
+      step_z_low   = $signed({1'b0, i_step_z[b][STEP_LOW_W-1:0]});
+      focus_x_high = focus_x_r[b][V_W-1:V_LOW_W];
+      focus_z_high = focus_z_r[b][V_W-1:V_LOW_W];
+      focus_x_low  = $signed({1'b0, focus_x_r[b][V_LOW_W-1:0]});
+      focus_z_low  = $signed({1'b0, focus_z_r[b][V_LOW_W-1:0]});
       for (int e = 0; e < EDGES; e++) begin
         logic signed [A_FULL_W-1:0] slope_full;
         logic signed [C_FULL_W-1:0] offset_full;
-        slope_x_r[b][e]  <= edge_x_r[e] * $signed(i_step_z[b]);
-        slope_z_r[b][e]  <= edge_z_r[e] * $signed(i_step_x[b]);
-        offset_x_r[b][e] <= edge_x_r[e] * focus_z_r[b];
-        offset_z_r[b][e] <= edge_z_r[e] * focus_x_r[b];
-        slope_full  = A_FULL_W'(slope_x_r[b][e]) - A_FULL_W'(slope_z_r[b][e]);
-        offset_full = C_FULL_W'(offset_x_r[b][e]) - C_FULL_W'(offset_z_r[b][e]);
+
+        // Parts of the edge by parts of the operand: high-high, high-low,
+        // low-high and low-low
+        slope_part_r[b][e][0]  <= A_PIECE_W'(edge_x_high[e]) * A_PIECE_W'(step_z_high)
+                                - A_PIECE_W'(edge_z_high[e]) * A_PIECE_W'(step_x_high);
+        slope_part_r[b][e][1]  <= A_PIECE_W'(edge_x_high[e]) * A_PIECE_W'(step_z_low)
+                                - A_PIECE_W'(edge_z_high[e]) * A_PIECE_W'(step_x_low);
+        slope_part_r[b][e][2]  <= A_PIECE_W'(edge_x_low[e]) * A_PIECE_W'(step_z_high)
+                                - A_PIECE_W'(edge_z_low[e]) * A_PIECE_W'(step_x_high);
+        slope_part_r[b][e][3]  <= A_PIECE_W'(edge_x_low[e]) * A_PIECE_W'(step_z_low)
+                                - A_PIECE_W'(edge_z_low[e]) * A_PIECE_W'(step_x_low);
+        offset_part_r[b][e][0] <= C_PIECE_W'(edge_x_high[e]) * C_PIECE_W'(focus_z_high)
+                                - C_PIECE_W'(edge_z_high[e]) * C_PIECE_W'(focus_x_high);
+        offset_part_r[b][e][1] <= C_PIECE_W'(edge_x_high[e]) * C_PIECE_W'(focus_z_low)
+                                - C_PIECE_W'(edge_z_high[e]) * C_PIECE_W'(focus_x_low);
+        offset_part_r[b][e][2] <= C_PIECE_W'(edge_x_low[e]) * C_PIECE_W'(focus_z_high)
+                                - C_PIECE_W'(edge_z_low[e]) * C_PIECE_W'(focus_x_high);
+        offset_part_r[b][e][3] <= C_PIECE_W'(edge_x_low[e]) * C_PIECE_W'(focus_z_low)
+                                - C_PIECE_W'(edge_z_low[e]) * C_PIECE_W'(focus_x_low);
+
+        slope_full  = (A_FULL_W'(slope_part_r[b][e][0]) <<< (EDGE_LOW_W + STEP_LOW_W))
+                    + (A_FULL_W'(slope_part_r[b][e][1]) <<< EDGE_LOW_W)
+                    + (A_FULL_W'(slope_part_r[b][e][2]) <<< STEP_LOW_W)
+                    + A_FULL_W'(slope_part_r[b][e][3]);
+        offset_full = (C_FULL_W'(offset_part_r[b][e][0]) <<< (EDGE_LOW_W + V_LOW_W))
+                    + (C_FULL_W'(offset_part_r[b][e][1]) <<< EDGE_LOW_W)
+                    + (C_FULL_W'(offset_part_r[b][e][2]) <<< V_LOW_W)
+                    + C_FULL_W'(offset_part_r[b][e][3]);
         slope_r[b][e]  <= A_W'(slope_full >>> PRODUCT_SHIFT);
         offset_r[b][e] <= C_W'(offset_full >>> PRODUCT_SHIFT);
       end
@@ -169,6 +227,8 @@ module mbf_apod_accept
         slope_abs  = slope_r[b][e][A_W-1] ? -slope_r[b][e] : slope_r[b][e];
         offset_abs = offset_r[b][e][C_W-1] ? -offset_r[b][e] : offset_r[b][e];
         division_r[FIRST_STAGE][b][e].divisor <= DIV_W'(slope_abs);
+        division_r[FIRST_STAGE][b][e].triple <= (DIV_W + 2)'(DIV_W'(slope_abs))
+                                              + ((DIV_W + 2)'(DIV_W'(slope_abs)) << 1);
         division_r[FIRST_STAGE][b][e].remainder <= DIV_W'(offset_abs >> FEED_W);
         division_r[FIRST_STAGE][b][e].feed <= offset_abs[FEED_W-1:0];
         division_r[FIRST_STAGE][b][e].quotient <= '0;
@@ -198,7 +258,8 @@ module mbf_apod_accept
   // Restoring division, two steps at once
   // --------------------------------------------------------------------------
   // 4r is compared with d, 2d and 3d side by side, which gives the bits and
-  // remainder of two single steps in the depth of one subtraction.
+  // remainder of two single steps in the depth of one subtraction. The
+  // multiple 3d is formed once, with the operands.
   function automatic division_t divide_digit(division_t value);
     division_t       next;
     trial_t          four;
@@ -210,7 +271,7 @@ module mbf_apod_accept
     four        = trial_t'({value.remainder, value.feed[FEED_W-1-:2]});
     minus_one   = four - trial_t'(value.divisor);
     minus_two   = four - trial_t'({value.divisor, 1'b0});
-    minus_three = four - trial_t'(value.divisor) - trial_t'({value.divisor, 1'b0});
+    minus_three = four - trial_t'(value.triple);
     next.feed   = value.feed << 2;
     if (!minus_three[TRIAL_W-1]) begin
       next.remainder = minus_three[DIV_W-1:0];
@@ -232,7 +293,11 @@ module mbf_apod_accept
   // --------------------------------------------------------------------------
   // Last quotient bit, bounds of each edge and of the pair
   // --------------------------------------------------------------------------
+  // The last stage has no use for the multiple
+  logic unused_triple;
+
   always_comb begin
+    unused_triple = 1'b0;
     for (int b = 0; b < NUM_BEAMS; b++) begin
       logic [ZONE_W-1:0] first;
       logic [ZONE_W-1:0] last;
@@ -248,6 +313,7 @@ module mbf_apod_accept
         logic      [ZONE_W-1:0] edge_last;
         logic                   never;
         value      = division_r[LAST_STAGE][b][e];
+        unused_triple ^= ^value.triple;
         shifted    = {value.remainder[REM_W-2:0], value.feed[FEED_W-1]};
         digit      = shifted >= REM_W'(value.divisor);
         quotient   = {value.quotient[ZONE_W-2:0], digit};
