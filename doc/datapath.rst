@@ -879,7 +879,7 @@ cycles, four for the digits of each product and one each for the start, the
 last sum of each product, the error term and the result. The next job can
 start 15 cycles after it at the earliest, on the first zone of a line.
 
-The setup broadcast fills the shadow gate store 3 cycles after each element
+The setup broadcast fills the shadow gate store 4 cycles after each element
 and the shadow bound store 11 cycles after it, and computes the three seed
 reciprocals, which are ready 44 cycles after ``i_setup_entry_valid``. A slot
 is a group of eight channels that share an address (channels 8j to 8j + 7).

@@ -58,8 +58,14 @@ module mbf_apod
   localparam int DIR_SHIFT = 5;
   localparam int DIR_KEEP_W = DIR_W - DIR_SHIFT;
   localparam int CROSS_W = DIFF_KEEP_W + DIR_KEEP_W + 1;
+  localparam int DIFF_LOW_W = 11;
+  localparam int DIFF_HIGH_W = DIFF_KEEP_W - DIFF_LOW_W;
+  localparam int DIR_LOW_W = 10;
+  localparam int DIR_HIGH_W = DIR_KEEP_W - DIR_LOW_W;
+  localparam int PIECE_W = DIFF_HIGH_W + DIR_LOW_W + 2;
   localparam int LATERAL_SHIFT = 18;
   localparam int LATERAL_W = 22;
+  localparam int KEPT_W = CROSS_W - LATERAL_SHIFT;
   localparam int SCALED_W = LATERAL_W + FNUM_W;
 
   localparam logic [GATE_W-1:0] GATE_OFF = '1;
@@ -160,7 +166,9 @@ module mbf_apod
   // Geometry: gate value per channel and beam
   // --------------------------------------------------------------------------
   // The gate is f_number times the lateral distance in Q16.6 sample units, so
-  // 128 x = gate / (4 r) for the normalized lateral position x.
+  // 128 x = gate / (4 r) for the normalized lateral position x. A gate is
+  // written four cycles after its element and the bounds of the same pair
+  // eleven, so the gate is always in place when its slot is evaluated.
   logic                                         geo1_valid_r;
   logic        [  CHANNEL_W-1:0]                geo1_channel_r;
   logic                                         geo1_dead_r;
@@ -171,25 +179,39 @@ module mbf_apod
   logic                                         geo2_valid_r;
   logic        [  CHANNEL_W-1:0]                geo2_channel_r;
   logic                                         geo2_dead_r;
-  logic signed [    CROSS_W-1:0]                geo2_px_r         [NUM_BEAMS];
-  logic signed [    CROSS_W-1:0]                geo2_pz_r         [NUM_BEAMS];
+  logic signed [    PIECE_W-1:0]                geo2_part_r       [NUM_BEAMS][4];
   logic                                         geo3_valid_r;
   logic        [  CHANNEL_W-1:0]                geo3_channel_r;
   logic                                         geo3_dead_r;
-  logic        [  NUM_BEAMS-1:0][LATERAL_W-1:0] geo3_lateral_r;
+  logic        [     KEPT_W-1:0]                geo3_cross_r      [NUM_BEAMS];
+  logic        [  NUM_BEAMS-1:0]                geo3_exact_r;
+  logic                                         geo4_valid_r;
+  logic        [  CHANNEL_W-1:0]                geo4_channel_r;
+  logic                                         geo4_dead_r;
+  logic        [  NUM_BEAMS-1:0][LATERAL_W-1:0] geo4_lateral_r;
   logic        [GATE_WORD_W-1:0]                gate_word;
   logic signed [    CROSS_W-1:0]                cross_value       [NUM_BEAMS];
-  logic        [    CROSS_W-1:0]                magnitude         [NUM_BEAMS];
+  logic        [     KEPT_W-1:0]                magnitude         [NUM_BEAMS];
+  logic signed [DIFF_HIGH_W-1:0]                dx_high           [NUM_BEAMS];
+  logic signed [DIFF_HIGH_W-1:0]                dz_high           [NUM_BEAMS];
+  logic signed [ DIFF_LOW_W:0]                  dx_low            [NUM_BEAMS];
+  logic signed [ DIFF_LOW_W:0]                  dz_low            [NUM_BEAMS];
+  logic signed [ DIR_HIGH_W-1:0]                dir_x_high        [NUM_BEAMS];
+  logic signed [ DIR_HIGH_W-1:0]                dir_z_high        [NUM_BEAMS];
+  logic signed [  DIR_LOW_W:0]                  dir_x_low         [NUM_BEAMS];
+  logic signed [  DIR_LOW_W:0]                  dir_z_low         [NUM_BEAMS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       geo1_valid_r <= 1'b0;
       geo2_valid_r <= 1'b0;
       geo3_valid_r <= 1'b0;
+      geo4_valid_r <= 1'b0;
     end else begin
       geo1_valid_r <= i_setup_elem_valid;
       geo2_valid_r <= geo1_valid_r;
       geo3_valid_r <= geo2_valid_r;
+      geo4_valid_r <= geo3_valid_r;
     end
   end
 
@@ -212,30 +234,68 @@ module mbf_apod
       )) >>> DIFF_SHIFT);
     end
 
-    // Cross product with the beam direction
+    // Cross product in four parts, by the upper and lower parts of offset
+    // and direction
     geo2_channel_r <= geo1_channel_r;
     geo2_dead_r    <= geo1_dead_r;
     for (int b = 0; b < NUM_BEAMS; b++) begin
-      geo2_px_r[b] <= CROSS_W'(geo1_dx_r[b]) * CROSS_W'(dir_z_r[b]);
-      geo2_pz_r[b] <= CROSS_W'(geo1_dz_r[b]) * CROSS_W'(dir_x_r[b]);
+      geo2_part_r[b][0] <= PIECE_W'(dx_high[b]) * PIECE_W'(dir_z_high[b])
+                         - PIECE_W'(dz_high[b]) * PIECE_W'(dir_x_high[b]);
+      geo2_part_r[b][1] <= PIECE_W'(dx_high[b]) * PIECE_W'(dir_z_low[b])
+                         - PIECE_W'(dz_high[b]) * PIECE_W'(dir_x_low[b]);
+      geo2_part_r[b][2] <= PIECE_W'(dx_low[b]) * PIECE_W'(dir_z_high[b])
+                         - PIECE_W'(dz_low[b]) * PIECE_W'(dir_x_high[b]);
+      geo2_part_r[b][3] <= PIECE_W'(dx_low[b]) * PIECE_W'(dir_z_low[b])
+                         - PIECE_W'(dz_low[b]) * PIECE_W'(dir_x_low[b]);
     end
 
-    // Lateral distance, saturated
+    // Cross product above the dropped bits, and whether those are zero
     geo3_channel_r <= geo2_channel_r;
     geo3_dead_r    <= geo2_dead_r;
     for (int b = 0; b < NUM_BEAMS; b++) begin
-      if (|magnitude[b][CROSS_W-1:LATERAL_SHIFT+LATERAL_W]) begin
-        geo3_lateral_r[b] <= '1;
+      geo3_cross_r[b] <= cross_value[b][CROSS_W-1:LATERAL_SHIFT];
+      geo3_exact_r[b] <= ~|cross_value[b][LATERAL_SHIFT-1:0];
+    end
+
+    // Lateral distance, saturated
+    geo4_channel_r <= geo3_channel_r;
+    geo4_dead_r    <= geo3_dead_r;
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      if (|magnitude[b][KEPT_W-1:LATERAL_W]) begin
+        geo4_lateral_r[b] <= '1;
       end else begin
-        geo3_lateral_r[b] <= magnitude[b][LATERAL_SHIFT+:LATERAL_W];
+        geo4_lateral_r[b] <= magnitude[b][LATERAL_W-1:0];
       end
     end
   end
 
+  // Operands split at fixed bits, the low parts without sign
   always_comb begin
     for (int b = 0; b < NUM_BEAMS; b++) begin
-      cross_value[b] = geo2_px_r[b] - geo2_pz_r[b];
-      magnitude[b]   = cross_value[b][CROSS_W-1] ? -cross_value[b] : cross_value[b];
+      dx_high[b]    = geo1_dx_r[b][DIFF_KEEP_W-1:DIFF_LOW_W];
+      dz_high[b]    = geo1_dz_r[b][DIFF_KEEP_W-1:DIFF_LOW_W];
+      dx_low[b]     = $signed({1'b0, geo1_dx_r[b][DIFF_LOW_W-1:0]});
+      dz_low[b]     = $signed({1'b0, geo1_dz_r[b][DIFF_LOW_W-1:0]});
+      dir_x_high[b] = dir_x_r[b][DIR_KEEP_W-1:DIR_LOW_W];
+      dir_z_high[b] = dir_z_r[b][DIR_KEEP_W-1:DIR_LOW_W];
+      dir_x_low[b]  = $signed({1'b0, dir_x_r[b][DIR_LOW_W-1:0]});
+      dir_z_low[b]  = $signed({1'b0, dir_z_r[b][DIR_LOW_W-1:0]});
+    end
+  end
+
+  // The negated cross product gains a carry into the kept bits only where the
+  // dropped bits are all zero.
+  always_comb begin
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      cross_value[b] = (CROSS_W'(geo2_part_r[b][0]) <<< (DIFF_LOW_W + DIR_LOW_W))
+                     + (CROSS_W'(geo2_part_r[b][1]) <<< DIFF_LOW_W)
+                     + (CROSS_W'(geo2_part_r[b][2]) <<< DIR_LOW_W)
+                     + CROSS_W'(geo2_part_r[b][3]);
+      if (geo3_cross_r[b][KEPT_W-1]) begin
+        magnitude[b] = ~geo3_cross_r[b] + KEPT_W'(geo3_exact_r[b]);
+      end else begin
+        magnitude[b] = geo3_cross_r[b];
+      end
     end
   end
 
@@ -244,8 +304,8 @@ module mbf_apod
 
   always_comb begin
     for (int b = 0; b < NUM_BEAMS; b++) begin
-      scaled[b] = geo3_lateral_r[b] * shadow_fnum_r;
-      if (geo3_dead_r || shadow_tap_r || BEAM_W'(b) > shadow_beams_r
+      scaled[b] = geo4_lateral_r[b] * shadow_fnum_r;
+      if (geo4_dead_r || shadow_tap_r || BEAM_W'(b) > shadow_beams_r
           || |scaled[b][SCALED_W-1:GATE_W]) begin
         gate_word[b*GATE_W+:GATE_W] = GATE_OFF;
       end else begin
@@ -271,8 +331,8 @@ module mbf_apod
         .WIDTH(GATE_WORD_W)
     ) u_store (
         .i_clk    (i_clk),
-        .i_wr_en  (geo3_valid_r && geo3_channel_r[LANE_W-1:0] == LANE_W'(j)),
-        .i_wr_addr({~line_set_r, SLOT_W'(geo3_channel_r >> LANE_W)}),
+        .i_wr_en  (geo4_valid_r && geo4_channel_r[LANE_W-1:0] == LANE_W'(j)),
+        .i_wr_addr({~line_set_r, SLOT_W'(geo4_channel_r >> LANE_W)}),
         .i_wr_data(gate_word),
         .i_rd_en  (issue),
         .i_rd_addr({issue_set, issue_slot}),
