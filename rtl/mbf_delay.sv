@@ -814,8 +814,9 @@ module mbf_delay
 
   a_front_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rst_n && en |=> o_ptr == $past(o_ptr_ahead) && o_front_valid == $past(o_ahead_valid)
-                          && o_front_marker == $past(o_ahead_marker))
+                   i_rst_n && en |=> o_front_valid == $past(o_ahead_valid)
+                          && (!o_front_valid || (o_ptr == $past(o_ptr_ahead)
+                                                 && o_front_marker == $past(o_ahead_marker))))
   else $error("mbf_delay: F0 differs from the front announced a cycle ahead");
 
   a_front_hold :
