@@ -32,7 +32,7 @@ LIST_min     = $(RTL_MIN)
 VERILATOR_LINT = verilator --lint-only -Wall --timescale 1ns/1ps lint/verilator.vlt
 SLANG_LINT     = slang --quiet --timescale 1ns/1ps -Wextra -Werror -f lint/slang.f
 
-.PHONY: all ci ci-jobs ci-coverage lint test test-jobs test-run elab test-python scenes accuracy throughput latency image coverage coverage-design formal mutants synth synth-min synth-unit synth-crossings pnr pnr-unit pnr-steps equiv gate gate-build gate-replay tool-versions clean
+.PHONY: all ci ci-jobs ci-coverage lint lint-format format test test-jobs test-run elab test-python scenes accuracy throughput latency image coverage coverage-design formal mutants synth synth-min synth-unit synth-crossings pnr pnr-unit pnr-steps equiv gate gate-build gate-replay tool-versions clean
 
 all: ci
 
@@ -50,7 +50,21 @@ ci-jobs: scenes test-run mutants formal coverage-design lint elab test-python ci
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-format
+
+# Every RTL file must be left as the formatter writes it with the committed
+# options. make format rewrites them in place.
+FORMAT_FLAGS = --flagfile=lint/verible_format.flags
+RTL_SOURCES  = $(wildcard rtl/*.sv)
+
+lint-format:
+	@status=0; for file in $(RTL_SOURCES); do \
+	  verible-verilog-format $(FORMAT_FLAGS) --verify $$file >/dev/null 2>&1 || \
+	    { echo "not formatted: $$file"; status=1; }; \
+	done; exit $$status
+
+format:
+	verible-verilog-format $(FORMAT_FLAGS) --inplace $(RTL_SOURCES)
 
 lint-%:
 	$(VERILATOR_LINT) -f $(LIST_$*) -f $(MODEL_LIST) --top-module $(TOP)

@@ -188,7 +188,7 @@ module mbf_apod
   logic                                         geo2_valid_r;
   logic        [  CHANNEL_W-1:0]                geo2_channel_r;
   logic                                         geo2_dead_r;
-  logic signed [    PIECE_W-1:0]                geo2_part_r       [NUM_BEAMS][4];
+  logic signed [    PIECE_W-1:0]                geo2_part_r       [NUM_BEAMS] [4];
   logic                                         geo3_valid_r;
   logic        [  CHANNEL_W-1:0]                geo3_channel_r;
   logic                                         geo3_dead_r;
@@ -203,12 +203,12 @@ module mbf_apod
   logic        [     KEPT_W-1:0]                magnitude         [NUM_BEAMS];
   logic signed [DIFF_HIGH_W-1:0]                dx_high           [NUM_BEAMS];
   logic signed [DIFF_HIGH_W-1:0]                dz_high           [NUM_BEAMS];
-  logic signed [ DIFF_LOW_W:0]                  dx_low            [NUM_BEAMS];
-  logic signed [ DIFF_LOW_W:0]                  dz_low            [NUM_BEAMS];
+  logic signed [   DIFF_LOW_W:0]                dx_low            [NUM_BEAMS];
+  logic signed [   DIFF_LOW_W:0]                dz_low            [NUM_BEAMS];
   logic signed [ DIR_HIGH_W-1:0]                dir_x_high        [NUM_BEAMS];
   logic signed [ DIR_HIGH_W-1:0]                dir_z_high        [NUM_BEAMS];
-  logic signed [  DIR_LOW_W:0]                  dir_x_low         [NUM_BEAMS];
-  logic signed [  DIR_LOW_W:0]                  dir_z_low         [NUM_BEAMS];
+  logic signed [    DIR_LOW_W:0]                dir_x_low         [NUM_BEAMS];
+  logic signed [    DIR_LOW_W:0]                dir_z_low         [NUM_BEAMS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -748,12 +748,12 @@ module mbf_apod
         logic slot_hit;
         logic lane_nonzero;
         current_nonzero[c][b] = |current_r[c][b];
-        next_nonzero[c][b]    = |next_r[c][b];
-        stage_nonzero[c][b]   = |stage_r[c][b];
+        next_nonzero[c][b] = |next_r[c][b];
+        stage_nonzero[c][b] = |stage_r[c][b];
         shadow0_nonzero[c][b] = |shadow0_r[c][b];
         shadow1_nonzero[c][b] = |shadow1_r[c][b];
-        slot_hit              = eval_write && (eval_tag.slot == SLOT_W'(c / LANES));
-        lane_nonzero          = |eval_weight[c%LANES][b];
+        slot_hit = eval_write && (eval_tag.slot == SLOT_W'(c / LANES));
+        lane_nonzero = |eval_weight[c%LANES][b];
         shadow0_next[c][b]    = (slot_hit && (eval_tag.dest == DEST_SHADOW0)) ? lane_nonzero
                                                                              : shadow0_nonzero[c][b];
         shadow1_next[c][b]    = (slot_hit && (eval_tag.dest != DEST_STAGE)
@@ -787,10 +787,10 @@ module mbf_apod
     logic                                   zone_last_case;
     logic                                   stage_valid_case;
 
-    assign switch_case   = (k == 1) && start_now;
-    assign zone_case     = (k == 1) && sample_now && (&zone_pos_r);
-    assign valid_case    = ((k == 1) || !i_front_valid) ? i_ahead_valid : i_front_valid;
-    assign token_case    = ((k == 1) || !i_front_valid) ? i_ahead_marker.token : i_front_marker.token;
+    assign switch_case = (k == 1) && start_now;
+    assign zone_case = (k == 1) && sample_now && (&zone_pos_r);
+    assign valid_case = ((k == 1) || !i_front_valid) ? i_ahead_valid : i_front_valid;
+    assign token_case = ((k == 1) || !i_front_valid) ? i_ahead_marker.token : i_front_marker.token;
     assign start_case    = valid_case && !token_case
                         && (((k == 1) || !i_front_valid) ? i_ahead_marker.start : i_front_marker.start);
     assign line_tap_case = switch_case ? shadow_tap_r : line_tap_r;
@@ -798,8 +798,7 @@ module mbf_apod
                         || (start_case ? shadow_tap_next : line_tap_case);
     assign current_case  = switch_case ? shadow0_nonzero
                          : (zone_case ? next_nonzero : current_nonzero);
-    assign next_case     = switch_case ? shadow1_nonzero
-                         : (zone_case ? stage_nonzero : next_nonzero);
+    assign next_case = switch_case ? shadow1_nonzero : (zone_case ? stage_nonzero : next_nonzero);
 
     // Readiness terms
     assign zone_last_case   = switch_case ? 1'b0
@@ -852,8 +851,9 @@ module mbf_apod
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance |-> o_ready);
 
   a_ready_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      READY_AHEAD && $past(i_rst_n) |-> o_ready == ready_now);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) READY_AHEAD && $past(
+      i_rst_n
+  ) |-> o_ready == ready_now);
 
   a_setup_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -130,14 +130,14 @@ module mbf_apod_accept
   // --------------------------------------------------------------------------
   // A2 forms the cross products of the upper and lower parts of edge and
   // operand separately, and A3 adds them up in their weights.
-  logic signed [EDGE_PART_W-1:0] edge_x_high  [EDGES];
-  logic signed [EDGE_PART_W-1:0] edge_z_high  [EDGES];
-  logic signed [   EDGE_LOW_W:0] edge_x_low   [EDGES];
-  logic signed [   EDGE_LOW_W:0] edge_z_low   [EDGES];
-  logic signed [  A_PIECE_W-1:0] slope_part_r [NUM_BEAMS][EDGES][4];
-  logic signed [  C_PIECE_W-1:0] offset_part_r[NUM_BEAMS][EDGES][4];
-  logic signed [        A_W-1:0] slope_r      [NUM_BEAMS][EDGES];
-  logic signed [        C_W-1:0] offset_r     [NUM_BEAMS][EDGES];
+  logic signed [EDGE_PART_W-1:0] edge_x_high  [    EDGES];
+  logic signed [EDGE_PART_W-1:0] edge_z_high  [    EDGES];
+  logic signed [   EDGE_LOW_W:0] edge_x_low   [    EDGES];
+  logic signed [   EDGE_LOW_W:0] edge_z_low   [    EDGES];
+  logic signed [  A_PIECE_W-1:0] slope_part_r [NUM_BEAMS] [EDGES] [4];
+  logic signed [  C_PIECE_W-1:0] offset_part_r[NUM_BEAMS] [EDGES] [4];
+  logic signed [        A_W-1:0] slope_r      [NUM_BEAMS] [EDGES];
+  logic signed [        C_W-1:0] offset_r     [NUM_BEAMS] [EDGES];
 
   always_comb begin
     for (int e = 0; e < EDGES; e++) begin
@@ -154,8 +154,8 @@ module mbf_apod_accept
       logic signed [STEP_W-STEP_LOW_W-1:0] step_z_high;
       logic signed [         STEP_LOW_W:0] step_x_low;
       logic signed [         STEP_LOW_W:0] step_z_low;
-      logic signed [     V_W-V_LOW_W-1:0] focus_x_high;
-      logic signed [     V_W-V_LOW_W-1:0] focus_z_high;
+      logic signed [      V_W-V_LOW_W-1:0] focus_x_high;
+      logic signed [      V_W-V_LOW_W-1:0] focus_z_high;
       logic signed [            V_LOW_W:0] focus_x_low;
       logic signed [            V_LOW_W:0] focus_z_low;
       step_x_high  = i_step_x[b][STEP_W-1:STEP_LOW_W];
@@ -312,7 +312,7 @@ module mbf_apod_accept
         logic      [ZONE_W-1:0] edge_first;
         logic      [ZONE_W-1:0] edge_last;
         logic                   never;
-        value      = division_r[LAST_STAGE][b][e];
+        value = division_r[LAST_STAGE][b][e];
         unused_triple ^= ^value.triple;
         shifted    = {value.remainder[REM_W-2:0], value.feed[FEED_W-1]};
         digit      = shifted >= REM_W'(value.divisor);

@@ -149,16 +149,16 @@ module mbf_apod_line
   localparam int PIECE_PRODUCT_W = PIECE_W + DIR_PIECE_W;
   localparam int AXES = 2;
 
-  logic        [              DIR_W-1:0] dir            [AXES];
+  logic        [              DIR_W-1:0] dir           [AXES];
   logic        [STEP_PIECES*PIECE_W-1:0] step_pieces;
-  logic        [    PIECE_PRODUCT_W-1:0] offset_piece_r [AXES][PIECES][DIR_PIECES];
-  logic        [    PIECE_PRODUCT_W-1:0] step_piece_r   [AXES][STEP_PIECES][DIR_PIECES];
-  logic        [            DEPTH_W-1:0] offset_sign_r  [AXES];
-  logic        [       DEPTH_STEP_W-1:0] step_sign_r    [AXES];
-  logic signed [   OFFSET_PRODUCT_W-1:0] offset         [AXES];
-  logic signed [     STEP_PRODUCT_W-1:0] step           [AXES];
-  logic        [           OFFSET_W-1:0] offset_r       [AXES];
-  logic        [             STEP_W-1:0] step_r         [AXES];
+  logic        [    PIECE_PRODUCT_W-1:0] offset_piece_r[AXES] [     PIECES][DIR_PIECES];
+  logic        [    PIECE_PRODUCT_W-1:0] step_piece_r  [AXES] [STEP_PIECES][DIR_PIECES];
+  logic        [            DEPTH_W-1:0] offset_sign_r [AXES];
+  logic        [       DEPTH_STEP_W-1:0] step_sign_r   [AXES];
+  logic signed [   OFFSET_PRODUCT_W-1:0] offset        [AXES];
+  logic signed [     STEP_PRODUCT_W-1:0] step          [AXES];
+  logic        [           OFFSET_W-1:0] offset_r      [AXES];
+  logic        [             STEP_W-1:0] step_r        [AXES];
   logic                                  sum_r;
   logic        [             BEAM_W-1:0] sum_beam_r;
   logic                                  write_r;

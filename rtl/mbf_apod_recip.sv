@@ -312,8 +312,9 @@ module mbf_apod_recip
   // While a seed divides, seed_depth_r is one zone ahead of its divisor
   a_seed_divisor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      seed_state_r == SEED_DIVIDE |-> divisor_r == depth_floor(seed_depth_r - zone_depth_step)
-      && divisor_triple_r == TRIPLE_W'(divisor_r) + TRIPLE_W'({divisor_r, 1'b0}));
+      seed_state_r == SEED_DIVIDE |-> divisor_r == depth_floor(
+      seed_depth_r - zone_depth_step
+  ) && divisor_triple_r == TRIPLE_W'(divisor_r) + TRIPLE_W'({divisor_r, 1'b0}));
 
   a_product_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -405,9 +405,8 @@ module mbf_bfilt
     for (int b = 0; b < NUM_BEAMS; b++) begin
       for (int c = 0; c < COMPS; c++) begin
         fir_part[b][c][0] = $signed({1'b0, fir_result_r[b][c][FIR_SPLIT-1:0]});
-        fir_part[b][c][1] = (FIR_OUT_W - FIR_SPLIT + 1)'($signed(
-            fir_result_r[b][c][FIR_OUT_W-1:FIR_SPLIT]
-        ));
+        fir_part[b][c][1] = (FIR_OUT_W - FIR_SPLIT + 1)
+            '($signed(fir_result_r[b][c][FIR_OUT_W-1:FIR_SPLIT]));
       end
     end
   end
@@ -459,11 +458,10 @@ module mbf_bfilt
   always_comb begin
     for (int b = 0; b < NUM_BEAMS; b++) begin
       for (int c = 0; c < COMPS; c++) begin
-        upper[b][c] = field_high_r[b][c]
-            + FIELD_HIGH_W'($signed({1'b0, field_low_r[b][c][FIELD_LOW_W-1:FIELD_SPLIT]}));
-        scaled[b][c] = (GAIN_PROD_W - OUT_SHIFT + 1)'($signed(
-            {upper[b][c], field_low_r[b][c][FIELD_SPLIT-1:OUT_SHIFT]}
-        ));
+        upper[b][c] = field_high_r[b][c] +
+            FIELD_HIGH_W'($signed({1'b0, field_low_r[b][c][FIELD_LOW_W-1:FIELD_SPLIT]}));
+        scaled[b][c] = (GAIN_PROD_W - OUT_SHIFT + 1)
+            '($signed({upper[b][c], field_low_r[b][c][FIELD_SPLIT-1:OUT_SHIFT]}));
         if (scaled[b][c] > $signed({{(GAIN_PROD_W - OUT_SHIFT + 1 - IQ_W) {1'b0}}, IQ_MAX})) begin
           saturated[b][c] = IQ_MAX;
           clipped[b][c]   = 1'b1;

@@ -59,11 +59,11 @@ module mbf_cic
   // second order, which leaves ORDER - 1 comb stages, so the output still
   // follows the strobe by 2 * ORDER cycles. The flags of the sample travel
   // along, which keeps every sum sample-exact across input holds.
-  localparam int LAST        = 2 * ORDER - 1;
-  localparam int COMBS       = ORDER - 1;
-  localparam int LOW_W       = (STATE_W + 1) / 2;
-  localparam int HIGH_W      = STATE_W - LOW_W;
-  localparam int LOW_SUM_W   = LOW_W + 2;
+  localparam int LAST = 2 * ORDER - 1;
+  localparam int COMBS = ORDER - 1;
+  localparam int LOW_W = (STATE_W + 1) / 2;
+  localparam int HIGH_W = STATE_W - LOW_W;
+  localparam int LOW_SUM_W = LOW_W + 2;
   localparam int DATA_HIGH_W = (IN_W > LOW_W) ? IN_W - LOW_W : 1;
 
   // The start flag comes a cycle ahead of its sample. It and the first flag
@@ -71,7 +71,7 @@ module mbf_cic
   // each copy clears a few bits of an old sum. The copies are equal and must
   // not be merged.
   localparam int CLEAR_GROUP_W = 8;
-  localparam int CLEAR_COPIES  = (STATE_W + CLEAR_GROUP_W - 1) / CLEAR_GROUP_W;
+  localparam int CLEAR_COPIES = (STATE_W + CLEAR_GROUP_W - 1) / CLEAR_GROUP_W;
 
   logic [ORDER:1] sample_r;
   (* keep *) logic [ORDER:0][CLEAR_COPIES-1:0] start_r;
@@ -305,7 +305,9 @@ module mbf_cic
       if (strobe_r[ORDER+k]) begin
         ref_comb_delay_r[k] <= ref_comb_in[k];
         ref_comb_diff_r[k]  <= ref_comb_in[k] - ref_comb_old[k]
-            + ((k == ORDER - 1) ? STATE_W'(1) << (norm_shift(decim_r[LAST]) - 5'd1) : '0);
+            + ((k == ORDER - 1) ? STATE_W'(1) << (norm_shift(
+            decim_r[LAST]
+        ) - 5'd1) : '0);
       end
     end
   end
@@ -362,7 +364,9 @@ module mbf_cic
 
   a_comb_offset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      comb_offset_r == LOW_W'(1) << (norm_shift(decim_r[LAST-1]) - 5'd1));
+      comb_offset_r == LOW_W'(1) << (norm_shift(
+      decim_r[LAST-1]
+  ) - 5'd1));
 
   // The normalized value fits OUT_W for every decimation
   a_norm_range :

@@ -61,8 +61,8 @@ module mbf_cond
   timestamp_t                   count_r;
   logic       [GAP_COUNT_W-1:0] gap_count_r;
   logic                         last_valid_r;
-  (* keep *) timestamp_t                   count_copy_r;
-  (* keep *) logic       [GAP_COUNT_W-1:0] gap_count_copy_r;
+  (* keep *)timestamp_t                   count_copy_r;
+  (* keep *)logic       [GAP_COUNT_W-1:0] gap_count_copy_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -206,10 +206,10 @@ module mbf_cond
     end
   endfunction
 
-  (* keep *) shift_select_t [NUM_CHANNELS-1:0] decay_select_r;
-  (* keep *) shift_select_t [NUM_CHANNELS-1:0] input_select_r;
-  (* keep *) logic          [NUM_CHANNELS-1:0] bypass_r;
-  logic                     [NUM_CHANNELS-1:0] dead_r;
+  (* keep *)shift_select_t [NUM_CHANNELS-1:0] decay_select_r;
+  (* keep *)shift_select_t [NUM_CHANNELS-1:0] input_select_r;
+  (* keep *)logic          [NUM_CHANNELS-1:0] bypass_r;
+  logic          [NUM_CHANNELS-1:0] dead_r;
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -381,8 +381,13 @@ module mbf_cond
       out_valid_r && index_seen_r |-> out_index_r == expected_index_r);
 
   a_count_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $past(i_rst_n) |-> count_r == $past(count_r) + timestamp_t'($past(i_adc_valid)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> count_r == $past(
+      count_r
+  ) + timestamp_t'($past(
+      i_adc_valid
+  )));
 
   // The copies that leave the unit equal the counters
   a_count_copy :
@@ -391,13 +396,22 @@ module mbf_cond
 
   // A sample leaves four cycles after the port with the count of its own cycle
   a_sample_align :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_valid_r |-> $past(i_adc_valid, 4) && (out_index_r == $past(count_r, 4)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid_r |-> $past(
+      i_adc_valid, 4
+  ) && (out_index_r == $past(
+      count_r, 4
+  )));
 
   a_valid_align :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $past(i_rst_n) && $past(i_rst_n, 2) |-> (map_valid_r == $past(in_valid_r, 2))
-      && (!map_valid_r || (map_index_r == $past(in_index_r, 2))));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      i_rst_n, 2
+  ) |-> (map_valid_r == $past(
+      in_valid_r, 2
+  )) && (!map_valid_r || (map_index_r == $past(
+      in_index_r, 2
+  ))));
 `endif
 
 endmodule

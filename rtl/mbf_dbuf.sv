@@ -9,45 +9,45 @@ module mbf_dbuf
     // that drives no terms of the next cycle
     parameter bit READY_AHEAD = 1'b1
 ) (
-    input  logic                                               i_clk,
-    input  logic                                               i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     // Ring write side
-    input  logic                                               i_valid,
-    input  timestamp_t                                         i_index,
-    input  ring_sample_t [    NUM_CHANNELS-1:0]                i_samples,
-    input  logic         [     GAP_COUNT_W-1:0]                i_gap_count,
+    input logic i_valid,
+    input timestamp_t i_index,
+    input ring_sample_t [NUM_CHANNELS-1:0] i_samples,
+    input logic [GAP_COUNT_W-1:0] i_gap_count,
     // Next line, for window preload before the switch
-    input  logic                                               i_next_valid,
-    input  timestamp_t                                         i_next_ts,
-    input  ptr_t         [    NUM_CHANNELS-1:0][NUM_BEAMS-1:0] i_next_ptr,
+    input logic i_next_valid,
+    input timestamp_t i_next_ts,
+    input ptr_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] i_next_ptr,
     // Front F0
-    input  logic                                               i_front_valid,
-    input  marker_t                                            i_front_marker,
-    input  timestamp_t                                         i_line_ts,
-    input  logic         [     GAP_COUNT_W-1:0]                i_line_gaps,
-    input  logic                                               i_line_tap,
-    input  logic         [NUM_TAP_CHANNELS-1:0][CHANNEL_W-1:0] i_line_tap_channels,
-    input  ptr_t         [    NUM_CHANNELS-1:0][NUM_BEAMS-1:0] i_ptr,
-    input  logic         [    NUM_CHANNELS-1:0][NUM_BEAMS-1:0] i_active,
-    input  logic                                               i_advance,
-    output logic                                               o_ready,
+    input logic i_front_valid,
+    input marker_t i_front_marker,
+    input timestamp_t i_line_ts,
+    input logic [GAP_COUNT_W-1:0] i_line_gaps,
+    input logic i_line_tap,
+    input logic [NUM_TAP_CHANNELS-1:0][CHANNEL_W-1:0] i_line_tap_channels,
+    input ptr_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] i_ptr,
+    input logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] i_active,
+    input logic i_advance,
+    output logic o_ready,
     // F0 after the next enable of the delay engine, and the need it brings
-    input  logic                                               i_ahead_token,
-    input  timestamp_t                                         i_ahead_ts,
-    input  logic                                               i_ahead_tap,
-    input  logic         [NUM_TAP_CHANNELS-1:0][CHANNEL_W-1:0] i_ahead_tap_channels,
-    input  ptr_t         [    NUM_CHANNELS-1:0][NUM_BEAMS-1:0] i_ptr_ahead,
-    input  logic         [                 1:0][NUM_CHANNELS-1:0][NUM_BEAMS-1:0] i_active_ahead,
+    input logic i_ahead_token,
+    input timestamp_t i_ahead_ts,
+    input logic i_ahead_tap,
+    input logic [NUM_TAP_CHANNELS-1:0][CHANNEL_W-1:0] i_ahead_tap_channels,
+    input ptr_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] i_ptr_ahead,
+    input logic [1:0][NUM_CHANNELS-1:0][NUM_BEAMS-1:0] i_active_ahead,
     // F1 beam samples
-    output logic                                               o_valid,
-    output marker_t                                            o_marker,
-    output ring_sample_t [    NUM_CHANNELS-1:0][NUM_BEAMS-1:0] o_sample,
+    output logic o_valid,
+    output marker_t o_marker,
+    output ring_sample_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] o_sample,
     // F1 tap samples
-    output logic                                               o_tap_valid,
-    output marker_t                                            o_tap_marker,
-    output ring_sample_t [NUM_TAP_CHANNELS-1:0]                o_tap_samples,
+    output logic o_tap_valid,
+    output marker_t o_tap_marker,
+    output ring_sample_t [NUM_TAP_CHANNELS-1:0] o_tap_samples,
     // OVERRUN, WINDOW, ADC drops and the overrange count
-    output line_event_t                                        o_event
+    output line_event_t o_event
 );
 
   // ==========================================================================
@@ -205,11 +205,11 @@ module mbf_dbuf
     return lower(lower(ptr[0], ptr[1]), lower(ptr[2], ptr[3]));
   endfunction
 
-  logic                                 preload_valid_r;
-  logic                                 preload_last_r;
-  timestamp_t                           preload_ts_r;
-  ptr_t       [NUM_CHANNELS-1:0]        preload_base_r;
-  (* keep *)logic       [RING_GROUPS-1:0] preload_select_r;
+  logic                          preload_valid_r;
+  logic                          preload_last_r;
+  timestamp_t                    preload_ts_r;
+  ptr_t       [NUM_CHANNELS-1:0] preload_base_r;
+  (* keep *)logic       [ RING_GROUPS-1:0] preload_select_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -316,24 +316,24 @@ module mbf_dbuf
   // Each term is formed for both outcomes of this cycle's advance, [1] if the
   // front advances and [0] if it holds. The delay engine moves its front also
   // while F0 is empty, so a held empty front takes the beat ahead.
-  logic       [1:0]                                  ahead_take;
-  logic       [1:0]                                  restart_ahead;
-  logic       [1:0]                                  token_ahead;
-  logic       [1:0]                                  match_ahead;
-  logic       [1:0][NUM_CHANNELS-1:0][NUM_BEAMS-1:0] need_ahead;
-  logic                                              shift_ahead;
-  logic                                              line_end_ahead;
-  logic                                              token_r;
-  logic                                              match_r;
+  logic [1:0]                                  ahead_take;
+  logic [1:0]                                  restart_ahead;
+  logic [1:0]                                  token_ahead;
+  logic [1:0]                                  match_ahead;
+  logic [1:0][NUM_CHANNELS-1:0][NUM_BEAMS-1:0] need_ahead;
+  logic                                        shift_ahead;
+  logic                                        line_end_ahead;
+  logic                                        token_r;
+  logic                                        match_r;
 
   assign shift_ahead    = front_line && line_match;
   assign line_end_ahead = front_line && i_front_marker.last && line_match;
 
   for (genvar k = 0; k < 2; k++) begin : g_ahead
-    logic                                         free_case;
-    logic                                         tap_case;
+    logic                                             free_case;
+    logic                                             tap_case;
     logic       [NUM_TAP_CHANNELS-1:0][CHANNEL_W-1:0] taps_case;
-    timestamp_t                                   ts_case;
+    timestamp_t                                       ts_case;
 
     assign ahead_take[k] = (k == 1) || !i_front_valid;
     assign free_case     = !window_valid_r || window_done_r || ((k == 1) && line_end_ahead)
@@ -342,9 +342,9 @@ module mbf_dbuf
                            && (!window_valid_r || (capture_ts_r != window_ts_r) || capture_new_r);
 
     assign token_ahead[k] = ahead_take[k] ? i_ahead_token : i_front_marker.token;
-    assign tap_case       = ahead_take[k] ? i_ahead_tap : i_line_tap;
-    assign taps_case      = ahead_take[k] ? i_ahead_tap_channels : i_line_tap_channels;
-    assign ts_case        = ahead_take[k] ? i_ahead_ts : i_line_ts;
+    assign tap_case = ahead_take[k] ? i_ahead_tap : i_line_tap;
+    assign taps_case = ahead_take[k] ? i_ahead_tap_channels : i_line_tap_channels;
+    assign ts_case = ahead_take[k] ? i_ahead_ts : i_line_ts;
     assign match_ahead[k] = restart_ahead[k] ? (capture_ts_r == ts_case)
                                              : (window_valid_r && (window_ts_r == ts_case));
 

@@ -7,36 +7,36 @@ module mbf_dbuf_chan
 #(
     parameter bit READY_AHEAD = 1'b1
 ) (
-    input  logic                                            i_clk,
-    input  logic                                            i_rst_n,
+    input  logic                                                           i_clk,
+    input  logic                                                           i_rst_n,
     // Word assembly and ring write
-    input  logic                                            i_sample_valid,
-    input  logic         [RING_ADDR_W-RING_WORD_ADDR_W-1:0] i_sample_lane,
-    input  ring_sample_t                                    i_sample,
-    input  logic                                            i_write,
-    input  logic         [            RING_WORD_ADDR_W-1:0] i_write_addr,
-    input  logic                                            i_read_slot,
-    input  timestamp_t                                      i_ring_count_next,
-    input  logic         [                   RING_ADDR_W:0] i_ring_fill_next,
+    input  logic                                                           i_sample_valid,
+    input  logic         [RING_ADDR_W-RING_WORD_ADDR_W-1:0]                i_sample_lane,
+    input  ring_sample_t                                                   i_sample,
+    input  logic                                                           i_write,
+    input  logic         [            RING_WORD_ADDR_W-1:0]                i_write_addr,
+    input  logic                                                           i_read_slot,
+    input  timestamp_t                                                     i_ring_count_next,
+    input  logic         [                   RING_ADDR_W:0]                i_ring_fill_next,
     // Window restart for a new line
-    input  logic                                            i_restart,
-    input  ptr_t                                            i_restart_base,
-    input  timestamp_t                                      i_restart_index,
+    input  logic                                                           i_restart,
+    input  ptr_t                                                           i_restart_base,
+    input  timestamp_t                                                     i_restart_index,
     // Front F0
-    input  logic                                            i_shift_enable,
-    input  ptr_t         [                   NUM_BEAMS-1:0] i_ptr,
-    input  logic         [                   NUM_BEAMS-1:0] i_need,
+    input  logic                                                           i_shift_enable,
+    input  ptr_t         [                   NUM_BEAMS-1:0]                i_ptr,
+    input  logic         [                   NUM_BEAMS-1:0]                i_need,
     // Terms of the next cycle, [1] if the front advances and [0] if it holds
-    input  logic                                            i_advance,
-    input  logic                                            i_front_held,
-    input  logic                                            i_shift_ahead,
-    input  logic         [                             1:0] i_restart_ahead,
-    input  ptr_t         [                   NUM_BEAMS-1:0] i_ptr_ahead,
-    input  logic         [                 1:0][NUM_BEAMS-1:0] i_need_ahead,
-    output logic                                            o_ready,
-    output ring_sample_t [                   NUM_BEAMS-1:0] o_sample,
-    output logic         [                   NUM_BEAMS-1:0] o_lost,
-    output logic         [                   NUM_BEAMS-1:0] o_window_error
+    input  logic                                                           i_advance,
+    input  logic                                                           i_front_held,
+    input  logic                                                           i_shift_ahead,
+    input  logic         [                             1:0]                i_restart_ahead,
+    input  ptr_t         [                   NUM_BEAMS-1:0]                i_ptr_ahead,
+    input  logic         [                             1:0][NUM_BEAMS-1:0] i_need_ahead,
+    output logic                                                           o_ready,
+    output ring_sample_t [                   NUM_BEAMS-1:0]                o_sample,
+    output logic         [                   NUM_BEAMS-1:0]                o_lost,
+    output logic         [                   NUM_BEAMS-1:0]                o_window_error
 );
 
   // ==========================================================================
@@ -348,22 +348,22 @@ module mbf_dbuf_chan
   logic       ready_r;
 
   for (genvar k = 0; k < 2; k++) begin : g_case
-    pos_t                           fill_keep_pos;
-    pos_t                           fill_step_pos;
-    logic           [   FILL_W-1:0] fill_keep;
-    logic           [   FILL_W-1:0] fill_step;
-    ptr_t                           fill_step_above;
-    logic                           step_case;
-    logic           [NUM_BEAMS-1:0] pair_keep;
-    logic           [NUM_BEAMS-1:0] pair_step;
-    logic           [NUM_BEAMS-1:0] pair_restart;
+    pos_t                 fill_keep_pos;
+    pos_t                 fill_step_pos;
+    logic [   FILL_W-1:0] fill_keep;
+    logic [   FILL_W-1:0] fill_step;
+    ptr_t                 fill_step_above;
+    logic                 step_case;
+    logic [NUM_BEAMS-1:0] pair_keep;
+    logic [NUM_BEAMS-1:0] pair_step;
+    logic [NUM_BEAMS-1:0] pair_restart;
 
     // Fill after a kept and after a stepped window
     assign fill_keep_pos   = read_pending_r ? read_offset_r + pos_t'(RING_WORD_SAMPLES)
                                             : pos_t'(fill_r);
-    assign fill_step_pos   = fill_keep_pos - pos_t'(1);
-    assign fill_keep       = (fill_keep_pos < 0) ? '0 : fill_keep_pos[FILL_W-1:0];
-    assign fill_step       = (fill_step_pos < 0) ? '0 : fill_step_pos[FILL_W-1:0];
+    assign fill_step_pos = fill_keep_pos - pos_t'(1);
+    assign fill_keep = (fill_keep_pos < 0) ? '0 : fill_keep_pos[FILL_W-1:0];
+    assign fill_step = (fill_step_pos < 0) ? '0 : fill_step_pos[FILL_W-1:0];
     assign fill_step_above = ptr_t'(fill_step) + ptr_t'(1);
 
     assign step_case = (k == 1) && i_shift_ahead && step;
@@ -374,8 +374,8 @@ module mbf_dbuf_chan
       ptr_t distance_restart;
 
       // The delay engine moves its front while F0 is empty
-      assign ptr_case         = ((k == 1) || !i_front_held) ? i_ptr_ahead[b] : i_ptr[b];
-      assign distance_keep    = ptr_case - base_r;
+      assign ptr_case = ((k == 1) || !i_front_held) ? i_ptr_ahead[b] : i_ptr[b];
+      assign distance_keep = ptr_case - base_r;
       assign distance_restart = ptr_case - i_restart_base;
 
       // A stepped base is one higher, so the distance is one lower and wraps at zero
@@ -419,8 +419,9 @@ module mbf_dbuf_chan
   // ==========================================================================
 `ifndef SYNTHESIS
   a_ready_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      READY_AHEAD && $past(i_rst_n) |-> o_ready == ready_now);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) READY_AHEAD && $past(
+      i_rst_n
+  ) |-> o_ready == ready_now);
 
   timestamp_t window_index_r;
   timestamp_t read_index_r;

@@ -181,9 +181,9 @@ module mbf_delay
   logic                           entry_valid_r;
 
   assign o_lt_req   = (setup_state_r == SU_TABLE) && (word_req_r != WORD_COUNT_W'(LINE_WORDS64));
-  assign o_lt_bank = shadow_req_r.banks[TABLE_LINE];
+  assign o_lt_bank  = shadow_req_r.banks[TABLE_LINE];
   assign o_lt_index = shadow_req_r.index;
-  assign o_lt_word = word_req_r[3:0];
+  assign o_lt_word  = word_req_r[3:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -463,8 +463,8 @@ module mbf_delay
 
   assign o_next_valid = (shadow_state_r == SH_READY || shadow_state_r == SH_LOADED)
                         && !shadow_req_r.token;
-  assign o_next_ts    = shadow_req_r.timestamp;
-  assign o_next_ptr   = next_ptr_r;
+  assign o_next_ts = shadow_req_r.timestamp;
+  assign o_next_ptr = next_ptr_r;
 
   // ==========================================================================
   // Running line
@@ -536,7 +536,7 @@ module mbf_delay
       run_diverging_r <= diverging;
       run_taps_r      <= entry_r.tap_channels;
       for (int b = 0; b < NUM_BEAMS; b++) begin
-        run_ddiff_r[b] <= {curve[b], 1'b0};
+        run_ddiff_r[b]   <= {curve[b], 1'b0};
         run_t_low_r[b]   <= tx_t0[b][TTX_LOW_W-1:0];
         run_t_high_r[b]  <= tx_t0[b][TTX_W-1:TTX_LOW_W];
         run_t_carry_r[b] <= 1'b0;
@@ -590,8 +590,8 @@ module mbf_delay
   always_ff @(posedge i_clk) begin
     if (en) begin
       for (int b = 0; b < NUM_BEAMS; b++) begin
-        lin_r[1][b] <= lin_bias(ttx_t'({run_t_high_r[b] + ttx_high_t'(run_t_carry_r[b]),
-                                        run_t_low_r[b]}));
+        lin_r[1][b] <=
+            lin_bias(ttx_t'({run_t_high_r[b] + ttx_high_t'(run_t_carry_r[b]), run_t_low_r[b]}));
       end
       for (int s = 2; s <= DIV_STAGES; s++) begin
         lin_r[s] <= lin_r[s-1];
@@ -813,10 +813,13 @@ module mbf_delay
   else $error("mbf_delay: line started out of order");
 
   a_front_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rst_n && en |=> o_front_valid == $past(o_ahead_valid)
-                          && (!o_front_valid || (o_ptr == $past(o_ptr_ahead)
-                                                 && o_front_marker == $past(o_ahead_marker))))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && en |=> o_front_valid == $past(
+      o_ahead_valid
+  ) && (!o_front_valid || (o_ptr == $past(
+      o_ptr_ahead
+  ) && o_front_marker == $past(
+      o_ahead_marker
+  ))))
   else $error("mbf_delay: F0 differs from the front announced a cycle ahead");
 
   a_front_hold :

@@ -251,14 +251,14 @@ module mbf_delay_const
   // The dot product and the product of x each get their rounding term and
   // are summed in two halves at LOW_W, which the next stage joins, so that
   // no stage carries across the whole word.
-  logic [    DOT_W-1:0] dot_round;
-  logic [    DOT_W-1:0] dot_term    [2*TERMS];
-  logic [DOT_LOW_SUM_W-1:0] dot_low;
-  logic [   DOT_HIGH_W-1:0] dot_high;
+  logic [           DOT_W-1:0] dot_round;
+  logic [           DOT_W-1:0] dot_term      [2*TERMS];
+  logic [   DOT_LOW_SUM_W-1:0] dot_low;
+  logic [      DOT_HIGH_W-1:0] dot_high;
   logic [ORIGIN_LOW_SUM_W-1:0] origin_low;
   logic [   ORIGIN_HIGH_W-1:0] origin_high;
-  logic [DOT_LOW_SUM_W-1:0] dot_low_r;
-  logic [   DOT_HIGH_W-1:0] dot_high_r;
+  logic [   DOT_LOW_SUM_W-1:0] dot_low_r;
+  logic [      DOT_HIGH_W-1:0] dot_high_r;
   logic [ORIGIN_LOW_SUM_W-1:0] origin_low_r;
   logic [   ORIGIN_HIGH_W-1:0] origin_high_r;
 

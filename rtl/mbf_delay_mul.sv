@@ -15,13 +15,13 @@ module mbf_delay_mul #(
     output logic signed [P_W-1:0] o_p
 );
 
-  localparam int PIECE_W   = 12;
-  localparam int A_PIECES  = (A_W + PIECE_W - 1) / PIECE_W;
-  localparam int B_PIECES  = (B_W + PIECE_W - 1) / PIECE_W;
-  localparam int TERMS     = A_PIECES * B_PIECES;
-  localparam int PART_W    = 2 * PIECE_W + 2;
-  localparam int LOW_W     = P_W / 2;
-  localparam int HIGH_W    = P_W - LOW_W;
+  localparam int PIECE_W = 12;
+  localparam int A_PIECES = (A_W + PIECE_W - 1) / PIECE_W;
+  localparam int B_PIECES = (B_W + PIECE_W - 1) / PIECE_W;
+  localparam int TERMS = A_PIECES * B_PIECES;
+  localparam int PART_W = 2 * PIECE_W + 2;
+  localparam int LOW_W = P_W / 2;
+  localparam int HIGH_W = P_W - LOW_W;
   localparam int LOW_SUM_W = LOW_W + $clog2(TERMS);
 
   logic signed [   A_W-1:0] a;

@@ -88,10 +88,10 @@ module mbf_delay_track
   // reason, and the whole sum takes it in.
 
   // Fractional sums
-  assign frac_sum        = {1'b0, res_r[Q_FRAC-1:0]} + {1'b0, diff_r[Q_FRAC-1:0]};
-  assign diff_frac_sum   = {1'b0, diff_r[Q_FRAC-1:0]} + {1'b0, i_ddiff[Q_FRAC-1:0]};
+  assign frac_sum = {1'b0, res_r[Q_FRAC-1:0]} + {1'b0, diff_r[Q_FRAC-1:0]};
+  assign diff_frac_sum = {1'b0, diff_r[Q_FRAC-1:0]} + {1'b0, i_ddiff[Q_FRAC-1:0]};
   assign shadow_frac_sum = {1'b0, shadow_res_r[Q_FRAC-1:0]} + {1'b0, shadow_diff_r[Q_FRAC-1:0]};
-  assign shadow_carry    = shadow_frac_sum[Q_FRAC];
+  assign shadow_carry = shadow_frac_sum[Q_FRAC];
 
   // Carry of the next state. The next fractional sum is formed from the
   // present terms in one adder, and the carries that the two truncated
@@ -99,22 +99,23 @@ module mbf_delay_track
   assign frac_ahead    = AHEAD_W'(res_r[Q_FRAC-1:0]) + AHEAD_W'({diff_r[Q_FRAC-1:0], 1'b0})
                          + AHEAD_W'(i_ddiff[Q_FRAC-1:0]);
   assign ahead_carries = frac_ahead[AHEAD_W-1:Q_FRAC] - 2'(frac_sum[Q_FRAC]) - 2'(diff_frac_sum[Q_FRAC]);
-  assign carry_nxt     = ahead_carries[0];
+  assign carry_nxt = ahead_carries[0];
 
   // First difference
-  assign diff_high      = $signed(diff_r[DIFF_W-1:Q_FRAC]) + high_t'(i_ddiff[DDIFF_W-1:Q_FRAC])
-                          + high_t'(diff_carry_r);
-  assign diff_nxt       = {diff_high, diff_frac_sum[Q_FRAC-1:0]};
+  assign diff_high = $signed(
+      diff_r[DIFF_W-1:Q_FRAC]
+  ) + high_t'(i_ddiff[DDIFF_W-1:Q_FRAC]) + high_t'(diff_carry_r);
+  assign diff_nxt = {diff_high, diff_frac_sum[Q_FRAC-1:0]};
   assign diff_carry_nxt = diff_frac_sum[Q_FRAC];
 
   // Whole parts and the distance steps
-  assign res_whole  = whole_t'({1'b0, res_r[RES_W-1:Q_FRAC]});
+  assign res_whole = whole_t'({1'b0, res_r[RES_W-1:Q_FRAC]});
   assign diff_whole = whole_t'($signed(diff_r[DIFF_W-1:Q_FRAC]));
-  assign dist_up    = dist_r + dist_t'(1);
-  assign dist_down  = dist_r - dist_t'(1);
+  assign dist_up = dist_r + dist_t'(1);
+  assign dist_down = dist_r - dist_t'(1);
 
   // Candidates
-  assign sum   = res_whole + diff_whole + whole_t'(diff_carry_r) + whole_t'(carry_r);
+  assign sum = res_whole + diff_whole + whole_t'(diff_carry_r) + whole_t'(carry_r);
   assign over  = res_whole + diff_whole + whole_t'(diff_carry_r) + whole_t'(carry_r)
                  - whole_t'({dist_r, 1'b1});
   assign under = res_whole + diff_whole + whole_t'(diff_carry_r) + whole_t'(carry_r)

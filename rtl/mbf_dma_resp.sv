@@ -97,12 +97,10 @@ module mbf_dma_resp
       resp_count <= RESP_PTR_W'(RESP_DEPTH) && !(i_push && !o_room));
 
   a_response_id :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_bvalid |-> i_bid == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bvalid |-> i_bid == '0);
 
   c_stray_response :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_bvalid && bready_r && stray);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_bvalid && bready_r && stray);
 `endif
 
 endmodule

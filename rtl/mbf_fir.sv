@@ -229,15 +229,15 @@ module mbf_fir
         + HIGH1_W'(high_low >>> COEF_SPLIT);
   endfunction
 
-  low1_t                        low1_r    [LANES][COMPS] [GROUPS];
-  high1_t                       high1_r   [LANES][COMPS] [GROUPS];
-  logic        [  LOW2_W-1:0]   low2_r    [LANES][COMPS];
-  logic signed [ HIGH2_W-1:0]   high2_r   [LANES][COMPS];
-  logic signed [RESULT_W-1:0]   tree_r    [LANES][COMPS];
-  logic signed [RESULT_W-1:0]   tree_low_r[LANES][COMPS];
+  low1_t                      low1_r    [LANES][COMPS] [GROUPS];
+  high1_t                     high1_r   [LANES][COMPS] [GROUPS];
+  logic        [  LOW2_W-1:0] low2_r    [LANES][COMPS];
+  logic signed [ HIGH2_W-1:0] high2_r   [LANES][COMPS];
+  logic signed [RESULT_W-1:0] tree_r    [LANES][COMPS];
+  logic signed [RESULT_W-1:0] tree_low_r[LANES][COMPS];
 
-  low1_t                        group_low [LANES][COMPS] [GROUPS];
-  high1_t                       group_high[LANES][COMPS] [GROUPS];
+  low1_t                      group_low [LANES][COMPS] [GROUPS];
+  high1_t                     group_high[LANES][COMPS] [GROUPS];
 
   // A borrowed cycle leaves the tap-31 product out of the tree
   always_comb begin
@@ -266,7 +266,7 @@ module mbf_fir
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
       for (int c = 0; c < COMPS; c++) begin
-        low1_r[l][c]  <= group_low[l][c];
+        low1_r[l][c] <= group_low[l][c];
         high1_r[l][c] <= group_high[l][c];
 
         low2_r[l][c]  <= LOW2_W'(low1_r[l][c][0]) + LOW2_W'(low1_r[l][c][1])
@@ -278,10 +278,12 @@ module mbf_fir
             + HIGH2_W'(high1_r[l][c][4]) + HIGH2_W'(high1_r[l][c][5])
             + HIGH2_W'(high1_r[l][c][6]) + HIGH2_W'(high1_r[l][c][7]);
 
-        tree_r[l][c] <= $signed({
-            high2_r[l][c] + HIGH2_W'($signed({1'b0, low2_r[l][c][LOW2_W-1:FIELD_SPLIT]})),
-            low2_r[l][c][FIELD_SPLIT-1:COEF_FRAC]
-        });
+        tree_r[l][c] <= $signed(
+            {
+              high2_r[l][c] + HIGH2_W'($signed({1'b0, low2_r[l][c][LOW2_W-1:FIELD_SPLIT]})),
+              low2_r[l][c][FIELD_SPLIT-1:COEF_FRAC]
+            }
+        );
         tree_low_r[l][c] <= tree_r[l][c];
       end
     end
@@ -290,27 +292,29 @@ module mbf_fir
   // --------------------------------------------------------------------------
   // First-sample path on the borrowed multipliers
   // --------------------------------------------------------------------------
-  low1_t                                    first_low_r     [LANES][COMPS];
-  high1_t                                   first_high_r    [LANES][COMPS];
-  high1_t                                   first_upper_r   [LANES][COMPS];
-  logic        [FIELD_SPLIT-COEF_FRAC-1:0]  first_fraction_r[LANES][COMPS];
-  logic signed [           RESULT_W-1:0]    first_result_r  [LANES][COMPS];
+  low1_t                                   first_low_r     [LANES][COMPS];
+  high1_t                                  first_high_r    [LANES][COMPS];
+  high1_t                                  first_upper_r   [LANES][COMPS];
+  logic        [FIELD_SPLIT-COEF_FRAC-1:0] first_fraction_r[LANES][COMPS];
+  logic signed [             RESULT_W-1:0] first_result_r  [LANES][COMPS];
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
       for (int c = 0; c < COMPS; c++) begin
-        first_low_r[l][c]  <= low_field(
+        first_low_r[l][c] <= low_field(
             product_r[l][c][FIR_TAPS-1][0][FIELD_SPLIT-1:0],
             product_r[l][c][FIR_TAPS-1][1][OPERAND_SPLIT-1:0],
             product_r[l][c][FIR_TAPS-1][2][COEF_SPLIT-1:0]
         ) + ROUND;
         first_high_r[l][c] <= high_field(
-            product_r[l][c][FIR_TAPS-1][1], product_r[l][c][FIR_TAPS-1][2],
+            product_r[l][c][FIR_TAPS-1][1],
+            product_r[l][c][FIR_TAPS-1][2],
             product_r[l][c][FIR_TAPS-1][3]
         );
 
-        first_upper_r[l][c] <= first_high_r[l][c]
-            + HIGH1_W'($signed({1'b0, first_low_r[l][c][LOW1_W-1:FIELD_SPLIT]}));
+        first_upper_r[l][c] <= first_high_r[l][c] + HIGH1_W'($signed(
+            {1'b0, first_low_r[l][c][LOW1_W-1:FIELD_SPLIT]}
+        ));
         first_fraction_r[l][c] <= first_low_r[l][c][FIELD_SPLIT-1:COEF_FRAC];
 
         first_result_r[l][c] <= RESULT_W'($signed({first_upper_r[l][c], first_fraction_r[l][c]}));

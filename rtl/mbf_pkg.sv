@@ -155,33 +155,33 @@ package mbf_pkg;
 
   // Per-beam part of a line-table entry
   typedef struct packed {
-    point_t                       origin;
-    direction_t                   direction;
+    point_t                          origin;
+    direction_t                      direction;
     logic [$clog2(NCO_PROFILES)-1:0] nco_profile;
   } beam_entry_t;
 
   // Decoded line-table entry
   typedef struct packed {
-    logic                                valid;
-    tx_desc_t                            tx_desc;
-    tx_model_e                           tx_model;
-    logic [BEAM_W-1:0]                   beams_minus_one;
-    logic [ELEMENT_W-1:0]                aperture_start;
-    depth_index_t                        start_sample;
-    line_len_t                           length;
-    logic [DEPTH_STEP_W-1:0]             depth_step;
-    logic [DECIM_W-1:0]                  decim_minus_one;
-    logic [FNUM_W-1:0]                   f_number;
-    logic [CUTOFF_W-1:0]                 accept_cos;
-    logic [COMP_COUNT_W-1:0]             comp_members_minus_one;
-    logic [COMP_COUNT_W-1:0]             comp_member;
-    logic [COMP_WEIGHT_W-1:0]            comp_weight;
-    out_mode_e                           out_mode;
+    logic                                       valid;
+    tx_desc_t                                   tx_desc;
+    tx_model_e                                  tx_model;
+    logic [BEAM_W-1:0]                          beams_minus_one;
+    logic [ELEMENT_W-1:0]                       aperture_start;
+    depth_index_t                               start_sample;
+    line_len_t                                  length;
+    logic [DEPTH_STEP_W-1:0]                    depth_step;
+    logic [DECIM_W-1:0]                         decim_minus_one;
+    logic [FNUM_W-1:0]                          f_number;
+    logic [CUTOFF_W-1:0]                        accept_cos;
+    logic [COMP_COUNT_W-1:0]                    comp_members_minus_one;
+    logic [COMP_COUNT_W-1:0]                    comp_member;
+    logic [COMP_WEIGHT_W-1:0]                   comp_weight;
+    out_mode_e                                  out_mode;
     logic [NUM_TAP_CHANNELS-1:0][CHANNEL_W-1:0] tap_channels;
-    direction_t                          tx_direction;
-    point_t                              tx_source;
-    tx_offset_t                          tx_offset;
-    beam_entry_t [NUM_BEAMS-1:0]         beam;
+    direction_t                                 tx_direction;
+    point_t                                     tx_source;
+    tx_offset_t                                 tx_offset;
+    beam_entry_t [NUM_BEAMS-1:0]                beam;
   } line_entry_t;
 
   // Geometry table element
@@ -222,16 +222,16 @@ package mbf_pkg;
 
   // Static settings from the register file
   typedef struct packed {
-    logic                                    enable;
-    logic                                    hp_bypass;
-    logic [3:0]                              hp_shift;
-    logic [NUM_CHANNELS-1:0][CHANNEL_W-1:0]  lane_map;
-    logic [NUM_CHANNELS-1:0]                 dead_channels;
-    logic [LINE_INDEX_W:0]                   frame_length;
-    logic [31:0]                             ring_base;
-    logic [31:0]                             slot_stride;
-    logic [15:0]                             slot_count;
-    logic [31:0]                             desc_base;
+    logic                                   enable;
+    logic                                   hp_bypass;
+    logic [3:0]                             hp_shift;
+    logic [NUM_CHANNELS-1:0][CHANNEL_W-1:0] lane_map;
+    logic [NUM_CHANNELS-1:0]                dead_channels;
+    logic [LINE_INDEX_W:0]                  frame_length;
+    logic [31:0]                            ring_base;
+    logic [31:0]                            slot_stride;
+    logic [15:0]                            slot_count;
+    logic [31:0]                            desc_base;
   } regs_cfg_t;
 
 
@@ -260,17 +260,17 @@ package mbf_pkg;
     for (int t = 0; t < NUM_TAP_CHANNELS; t++) begin
       entry.tap_channels[t] = words[2][t*8+:CHANNEL_W];
     end
-    entry.tx_offset              = words[2][55:32];
-    entry.tx_direction.sin_v     = words[3][24:0];
-    entry.tx_direction.cos_v     = words[3][56:32];
-    entry.tx_source.x            = words[4][23:0];
-    entry.tx_source.z            = words[4][55:32];
+    entry.tx_offset          = words[2][55:32];
+    entry.tx_direction.sin_v = words[3][24:0];
+    entry.tx_direction.cos_v = words[3][56:32];
+    entry.tx_source.x        = words[4][23:0];
+    entry.tx_source.z        = words[4][55:32];
     for (int b = 0; b < NUM_BEAMS; b++) begin
-      entry.beam[b].origin.x         = words[5+2*b][23:0];
-      entry.beam[b].origin.z         = words[5+2*b][55:32];
-      entry.beam[b].nco_profile      = words[5+2*b][25:24];
-      entry.beam[b].direction.sin_v  = words[6+2*b][24:0];
-      entry.beam[b].direction.cos_v  = words[6+2*b][56:32];
+      entry.beam[b].origin.x        = words[5+2*b][23:0];
+      entry.beam[b].origin.z        = words[5+2*b][55:32];
+      entry.beam[b].nco_profile     = words[5+2*b][25:24];
+      entry.beam[b].direction.sin_v = words[6+2*b][24:0];
+      entry.beam[b].direction.cos_v = words[6+2*b][56:32];
     end
     return entry;
   endfunction
@@ -338,18 +338,18 @@ package mbf_pkg;
 
   // Status accumulated while the line is in flight
   typedef struct packed {
-    drop_cause_e             cause;
-    line_flags_t             flags;
-    logic [OVR_COUNT_W-1:0]  overrange_count;
+    drop_cause_e            cause;
+    line_flags_t            flags;
+    logic [OVR_COUNT_W-1:0] overrange_count;
   } line_status_t;
 
   // Drop or flag report of one unit for one line
   typedef struct packed {
-    logic                    valid;
-    line_tag_t               tag;
-    drop_cause_e             cause;
-    line_flags_t             flags;
-    logic [OVR_COUNT_W-1:0]  overrange_count;
+    logic                   valid;
+    line_tag_t              tag;
+    drop_cause_e            cause;
+    line_flags_t            flags;
+    logic [OVR_COUNT_W-1:0] overrange_count;
   } line_event_t;
 
   // Head of the firing queue as the delay engine takes it

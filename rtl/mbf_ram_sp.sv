@@ -3,8 +3,8 @@
 // ============================================================================
 
 module mbf_ram_sp #(
-    parameter int DEPTH = 512,
-    parameter int WIDTH = 64,
+    parameter  int DEPTH  = 512,
+    parameter  int WIDTH  = 64,
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              i_clk,

@@ -3,8 +3,8 @@
 // ============================================================================
 
 module mbf_ram_tp #(
-    parameter int DEPTH = 256,
-    parameter int WIDTH = 128,
+    parameter  int DEPTH  = 256,
+    parameter  int WIDTH  = 128,
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              i_clk,

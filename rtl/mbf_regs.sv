@@ -817,7 +817,9 @@ module mbf_regs
   property p_walk_write_idle;
     @(posedge i_clk) disable iff (!i_rst_n)
     (csr_write && ((held_offset == REG_WALK_POS) || (held_offset == REG_FRAME_LEN)))
-        |-> !$past(i_trigger_waiting);
+        |-> !$past(
+        i_trigger_waiting
+    );
   endproperty
   a_walk_write_idle :
   assert property (p_walk_write_idle)

@@ -183,9 +183,9 @@ module mbf_seq
   // gap, so a trigger in a gap takes the count of the last valid cycle. The
   // register resets to one below the counter's reset value, because the low
   // cycles before the first valid sample after reset are not counted as a gap.
-  logic     [GAP_COUNT_W-1:0] gaps_before_r;
-  logic     [GAP_COUNT_W-1:0] trigger_gaps;
-  trigger_t                   trigger_in;
+  logic      [   GAP_COUNT_W-1:0] gaps_before_r;
+  logic      [   GAP_COUNT_W-1:0] trigger_gaps;
+  trigger_t                       trigger_in;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -196,11 +196,11 @@ module mbf_seq
   end
 
   assign trigger_gaps = i_adc_valid ? i_gap_count : gaps_before_r;
-  assign trigger_in   = '{desc: i_tx_desc, timestamp: i_sample_count, gaps: trigger_gaps};
+  assign trigger_in = '{desc: i_tx_desc, timestamp: i_sample_count, gaps: trigger_gaps};
 
-  assign intake_full   = (intake_count_r == (INTAKE_PTR_W + 1)'(INTAKE_DEPTH));
-  assign intake_valid  = (intake_count_r != '0);
-  assign intake_push   = i_tx_trigger && i_cfg.enable && !intake_full;
+  assign intake_full = (intake_count_r == (INTAKE_PTR_W + 1)'(INTAKE_DEPTH));
+  assign intake_valid = (intake_count_r != '0);
+  assign intake_push = i_tx_trigger && i_cfg.enable && !intake_full;
   assign intake_newest = (intake_wr_r == '0) ? INTAKE_LAST : intake_wr_r - 1'b1;
 
   // Entries selected by constant index, because the pointers never reach the
@@ -802,7 +802,7 @@ module mbf_seq
   // --------------------------------------------------------------------------
   // Firing queue
   // --------------------------------------------------------------------------
-  line_req_t                   queue_r    [QUEUE_DEPTH];
+  line_req_t                   queue_r      [QUEUE_DEPTH];
   logic      [QUEUE_PTR_W-1:0] queue_wr_r;
   logic      [QUEUE_PTR_W-1:0] queue_rd_r;
   logic                        queue_pop;
@@ -812,8 +812,8 @@ module mbf_seq
   line_req_t                   req_r;
   logic                        req_valid_r;
 
-  assign queue_pop    = req_valid_r && i_req_ready;
-  assign queue_left   = queue_count_r - (QUEUE_PTR_W + 1)'(queue_pop);
+  assign queue_pop = req_valid_r && i_req_ready;
+  assign queue_left = queue_count_r - (QUEUE_PTR_W + 1)'(queue_pop);
   assign queue_second = queue_r[queue_rd_r+1'b1];
 
   assign queue_in = run_push ? run_req : line_req_t'{
@@ -859,12 +859,12 @@ module mbf_seq
     end
   end
 
-  assign o_req_valid = req_valid_r;
-  assign o_req       = req_r;
+  assign o_req_valid       = req_valid_r;
+  assign o_req             = req_r;
 
-  assign o_walk_pos    = walk_r;
-  assign o_queue_count = queue_count_r;
-  assign o_options     = {HAS_WAVE_TX, HAS_TAP, HAS_COMPOUND};
+  assign o_walk_pos        = walk_r;
+  assign o_queue_count     = queue_count_r;
+  assign o_options         = {HAS_WAVE_TX, HAS_TAP, HAS_COMPOUND};
   assign o_trigger_waiting = intake_valid;
 
   // ==========================================================================
@@ -956,7 +956,7 @@ module mbf_seq
   // Trigger intake
   // --------------------------------------------------------------------------
   logic [INTAKE_PTR_W:0] intake_wrapped;
-  logic [          31:0] arrival_r       [INTAKE_DEPTH];
+  logic [          31:0] arrival_r      [INTAKE_DEPTH];
   logic [          31:0] pushed_r;
   logic [          31:0] decided_r;
 
@@ -1004,16 +1004,26 @@ module mbf_seq
   endproperty
   a_intake_pointers :
   assert property (p_intake_pointers)
-  else $error("mbf_seq: intake pointers %0d and %0d disagree with count %0d",
-              intake_wr_r, intake_rd_r, intake_count_r);
+  else
+    $error(
+        "mbf_seq: intake pointers %0d and %0d disagree with count %0d",
+        intake_wr_r,
+        intake_rd_r,
+        intake_count_r
+    );
 
   property p_intake_count;
     @(posedge i_clk) disable iff (!i_rst_n) (pushed_r - decided_r) == 32'(intake_count_r);
   endproperty
   a_intake_count :
   assert property (p_intake_count)
-  else $error("mbf_seq: intake count %0d against %0d taken and %0d decided",
-              intake_count_r, pushed_r, decided_r);
+  else
+    $error(
+        "mbf_seq: intake count %0d against %0d taken and %0d decided",
+        intake_count_r,
+        pushed_r,
+        decided_r
+    );
 
   property p_intake_order;
     @(posedge i_clk) disable iff (!i_rst_n) decide |-> (arrival_r[intake_rd_r] == decided_r);
@@ -1024,9 +1034,11 @@ module mbf_seq
 
   // An undecided trigger is recorded behind the newest entry
   property p_intake_overflow_recorded;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    (overflow && !overflow_lost) |=> (overflow_r[$past(intake_newest)].count
-        == $past(newest_overflow) + 1'b1);
+    @(posedge i_clk) disable iff (!i_rst_n) (overflow && !overflow_lost) |=> (overflow_r[$past(
+        intake_newest
+    )].count == $past(
+        newest_overflow
+    ) + 1'b1);
   endproperty
   a_intake_overflow_recorded :
   assert property (p_intake_overflow_recorded)

@@ -17,37 +17,37 @@ module mbf_top
     input  logic [NUM_CHANNELS-1:0]            i_adc_overrange,
     // Transmit sequencer
     input  logic                               i_tx_trigger,
-    input  logic [TX_DESC_W-1:0]               i_tx_desc,
+    input  logic [   TX_DESC_W-1:0]            i_tx_desc,
     // APB4 slave
     input  logic                               i_psel,
     input  logic                               i_penable,
     input  logic                               i_pwrite,
-    input  logic [APB_ADDR_W-1:0]              i_paddr,
-    input  logic [APB_DATA_W-1:0]              i_pwdata,
-    input  logic [3:0]                         i_pstrb,
-    input  logic [2:0]                         i_pprot,
-    output logic [APB_DATA_W-1:0]              o_prdata,
+    input  logic [  APB_ADDR_W-1:0]            i_paddr,
+    input  logic [  APB_DATA_W-1:0]            i_pwdata,
+    input  logic [             3:0]            i_pstrb,
+    input  logic [             2:0]            i_pprot,
+    output logic [  APB_DATA_W-1:0]            o_prdata,
     output logic                               o_pready,
     output logic                               o_pslverr,
     // AXI4 write master
-    output logic [AXI_ID_W-1:0]                o_awid,
-    output logic [AXI_ADDR_W-1:0]              o_awaddr,
-    output logic [7:0]                         o_awlen,
-    output logic [2:0]                         o_awsize,
-    output logic [1:0]                         o_awburst,
+    output logic [    AXI_ID_W-1:0]            o_awid,
+    output logic [  AXI_ADDR_W-1:0]            o_awaddr,
+    output logic [             7:0]            o_awlen,
+    output logic [             2:0]            o_awsize,
+    output logic [             1:0]            o_awburst,
     output logic                               o_awlock,
-    output logic [3:0]                         o_awcache,
-    output logic [2:0]                         o_awprot,
-    output logic [3:0]                         o_awqos,
+    output logic [             3:0]            o_awcache,
+    output logic [             2:0]            o_awprot,
+    output logic [             3:0]            o_awqos,
     output logic                               o_awvalid,
     input  logic                               i_awready,
-    output logic [AXI_DATA_W-1:0]              o_wdata,
-    output logic [AXI_STRB_W-1:0]              o_wstrb,
+    output logic [  AXI_DATA_W-1:0]            o_wdata,
+    output logic [  AXI_STRB_W-1:0]            o_wstrb,
     output logic                               o_wlast,
     output logic                               o_wvalid,
     input  logic                               i_wready,
-    input  logic [AXI_ID_W-1:0]                i_bid,
-    input  logic [1:0]                         i_bresp,
+    input  logic [    AXI_ID_W-1:0]            i_bid,
+    input  logic [             1:0]            i_bresp,
     input  logic                               i_bvalid,
     output logic                               o_bready,
     // Interrupt
@@ -99,119 +99,119 @@ module mbf_top
   // --------------------------------------------------------------------------
   // Registers, tables and sequencer
   // --------------------------------------------------------------------------
-  regs_cfg_t                                   cfg;
-  scale_t [1:0]                                geo_scale;
-  apod_weight_t [1:0][APOD_ENTRIES-1:0]        apod_table;
-  filter_bank_t [1:0]                          filter_bank;
-  desc_event_t                                 desc_event;
-  line_event_t [EVENT_SOURCES-1:0]             line_event;
-  logic [RELEASE_SOURCES-1:0]                  release_valid;
-  line_tag_t [RELEASE_SOURCES-1:0]             release_tag;
-  logic [LINE_TAGS-1:0]                        tag_busy;
-  line_ctx_t [LINE_TAGS-1:0]                   line_ctx;
-  line_cfg_t [LINE_TAGS-1:0]                   line_cfg;
-  line_status_t [LINE_TAGS-1:0]                line_status;
+  regs_cfg_t                                            cfg;
+  scale_t       [                1:0]                   geo_scale;
+  apod_weight_t [                1:0][APOD_ENTRIES-1:0] apod_table;
+  filter_bank_t [                1:0]                   filter_bank;
+  desc_event_t                                          desc_event;
+  line_event_t  [  EVENT_SOURCES-1:0]                   line_event;
+  logic         [RELEASE_SOURCES-1:0]                   release_valid;
+  line_tag_t    [RELEASE_SOURCES-1:0]                   release_tag;
+  logic         [      LINE_TAGS-1:0]                   tag_busy;
+  line_ctx_t    [      LINE_TAGS-1:0]                   line_ctx;
+  line_cfg_t    [      LINE_TAGS-1:0]                   line_cfg;
+  line_status_t [      LINE_TAGS-1:0]                   line_status;
 
-  logic                                        lt_req;
-  logic                                        lt_bank;
-  line_index_t                                 lt_index;
-  logic [3:0]                                  lt_word;
-  logic                                        lt_gnt;
-  logic                                        lt_rvalid;
-  logic [63:0]                                 lt_rdata;
-  logic                                        geo_req;
-  logic                                        geo_bank;
-  logic [ELEMENT_W-1:0]                        geo_element;
-  logic                                        geo_gnt;
-  logic                                        geo_rvalid;
-  element_t                                    geo_rdata;
+  logic                                                 lt_req;
+  logic                                                 lt_bank;
+  line_index_t                                          lt_index;
+  logic         [                3:0]                   lt_word;
+  logic                                                 lt_gnt;
+  logic                                                 lt_rvalid;
+  logic         [               63:0]                   lt_rdata;
+  logic                                                 geo_req;
+  logic                                                 geo_bank;
+  logic         [      ELEMENT_W-1:0]                   geo_element;
+  logic                                                 geo_gnt;
+  logic                                                 geo_rvalid;
+  element_t                                             geo_rdata;
 
-  timestamp_t                                  sample_count;
-  logic [GAP_COUNT_W-1:0]                      gap_count;
-  logic                                        req_valid;
-  line_req_t                                   req;
-  logic                                        req_ready;
-  logic                                        free_valid;
-  line_tag_t                                   free_tag;
-  logic                                        alloc;
-  line_ctx_t                                   alloc_ctx;
+  timestamp_t                                           sample_count;
+  logic         [    GAP_COUNT_W-1:0]                   gap_count;
+  logic                                                 req_valid;
+  line_req_t                                            req;
+  logic                                                 req_ready;
+  logic                                                 free_valid;
+  line_tag_t                                            free_tag;
+  logic                                                 alloc;
+  line_ctx_t                                            alloc_ctx;
 
-  logic                                        seq_lt_req;
-  line_index_t                                 seq_lt_index;
-  logic                                        seq_lt_gnt;
-  logic                                        seq_yield;
-  logic [1:0][63:0]                            seq_lt_rdata;
-  logic                                        seq_lt_written;
-  line_index_t                                 seq_lt_written_index;
-  logic [1:0][63:0]                            seq_entry0;
-  bank_set_t                                   bank_active;
-  bank_set_t                                   swap_pending;
-  bank_set_t                                   swap_frame;
-  bank_set_t                                   swap_apply;
-  logic                                        walk_we;
-  line_index_t                                 walk_wdata;
-  line_index_t                                 walk_pos;
-  logic                                        early_trigger;
-  logic                                        trigger_lost;
-  logic [2:0]                                  queue_count;
-  logic [2:0]                                  options;
-  logic                                        trigger_waiting;
+  logic                                                 seq_lt_req;
+  line_index_t                                          seq_lt_index;
+  logic                                                 seq_lt_gnt;
+  logic                                                 seq_yield;
+  logic         [                1:0][            63:0] seq_lt_rdata;
+  logic                                                 seq_lt_written;
+  line_index_t                                          seq_lt_written_index;
+  logic         [                1:0][            63:0] seq_entry0;
+  bank_set_t                                            bank_active;
+  bank_set_t                                            swap_pending;
+  bank_set_t                                            swap_frame;
+  bank_set_t                                            swap_apply;
+  logic                                                 walk_we;
+  line_index_t                                          walk_wdata;
+  line_index_t                                          walk_pos;
+  logic                                                 early_trigger;
+  logic                                                 trigger_lost;
+  logic         [                2:0]                   queue_count;
+  logic         [                2:0]                   options;
+  logic                                                 trigger_waiting;
 
   mbf_regs u_regs (
-      .i_clk           (i_clk),
-      .i_rst_n         (unit_rst_n[RESET_REGS]),
-      .i_psel          (i_psel),
-      .i_penable       (i_penable),
-      .i_pwrite        (i_pwrite),
-      .i_paddr         (i_paddr),
-      .i_pwdata        (i_pwdata),
-      .i_pstrb         (i_pstrb),
-      .i_pprot         (i_pprot),
-      .o_prdata        (o_prdata),
-      .o_pready        (o_pready),
-      .o_pslverr       (o_pslverr),
-      .o_irq           (o_irq),
-      .o_cfg           (cfg),
-      .i_lt_req        (lt_req),
-      .i_lt_bank       (lt_bank),
-      .i_lt_index      (lt_index),
-      .i_lt_word       (lt_word),
-      .o_lt_gnt        (lt_gnt),
-      .o_lt_rvalid     (lt_rvalid),
-      .o_lt_rdata      (lt_rdata),
-      .i_geo_req       (geo_req),
-      .i_geo_bank      (geo_bank),
-      .i_geo_element   (geo_element),
-      .o_geo_gnt       (geo_gnt),
-      .o_geo_rvalid    (geo_rvalid),
-      .o_geo_rdata     (geo_rdata),
-      .o_geo_scale     (geo_scale),
-      .o_apod_table    (apod_table),
-      .o_filter_bank   (filter_bank),
-      .i_desc_event    (desc_event),
-      .i_tag_busy      (tag_busy),
-      .i_line_ctx      (line_ctx),
-      .i_sample_count  (sample_count),
-      .i_seq_lt_req    (seq_lt_req),
-      .i_seq_lt_index  (seq_lt_index),
-      .o_seq_lt_gnt    (seq_lt_gnt),
-      .o_seq_yield     (seq_yield),
-      .o_seq_lt_rdata  (seq_lt_rdata),
-      .o_seq_lt_written(seq_lt_written),
+      .i_clk                 (i_clk),
+      .i_rst_n               (unit_rst_n[RESET_REGS]),
+      .i_psel                (i_psel),
+      .i_penable             (i_penable),
+      .i_pwrite              (i_pwrite),
+      .i_paddr               (i_paddr),
+      .i_pwdata              (i_pwdata),
+      .i_pstrb               (i_pstrb),
+      .i_pprot               (i_pprot),
+      .o_prdata              (o_prdata),
+      .o_pready              (o_pready),
+      .o_pslverr             (o_pslverr),
+      .o_irq                 (o_irq),
+      .o_cfg                 (cfg),
+      .i_lt_req              (lt_req),
+      .i_lt_bank             (lt_bank),
+      .i_lt_index            (lt_index),
+      .i_lt_word             (lt_word),
+      .o_lt_gnt              (lt_gnt),
+      .o_lt_rvalid           (lt_rvalid),
+      .o_lt_rdata            (lt_rdata),
+      .i_geo_req             (geo_req),
+      .i_geo_bank            (geo_bank),
+      .i_geo_element         (geo_element),
+      .o_geo_gnt             (geo_gnt),
+      .o_geo_rvalid          (geo_rvalid),
+      .o_geo_rdata           (geo_rdata),
+      .o_geo_scale           (geo_scale),
+      .o_apod_table          (apod_table),
+      .o_filter_bank         (filter_bank),
+      .i_desc_event          (desc_event),
+      .i_tag_busy            (tag_busy),
+      .i_line_ctx            (line_ctx),
+      .i_sample_count        (sample_count),
+      .i_seq_lt_req          (seq_lt_req),
+      .i_seq_lt_index        (seq_lt_index),
+      .o_seq_lt_gnt          (seq_lt_gnt),
+      .o_seq_yield           (seq_yield),
+      .o_seq_lt_rdata        (seq_lt_rdata),
+      .o_seq_lt_written      (seq_lt_written),
       .o_seq_lt_written_index(seq_lt_written_index),
-      .o_seq_entry0    (seq_entry0),
-      .o_bank_active   (bank_active),
-      .o_swap_pending  (swap_pending),
-      .o_swap_frame    (swap_frame),
-      .i_swap_apply    (swap_apply),
-      .o_walk_we       (walk_we),
-      .o_walk_wdata    (walk_wdata),
-      .i_walk_pos      (walk_pos),
-      .i_early_trigger (early_trigger),
-      .i_trigger_lost  (trigger_lost),
-      .i_queue_count   (queue_count),
-      .i_options       (options),
-      .i_trigger_waiting(trigger_waiting)
+      .o_seq_entry0          (seq_entry0),
+      .o_bank_active         (bank_active),
+      .o_swap_pending        (swap_pending),
+      .o_swap_frame          (swap_frame),
+      .i_swap_apply          (swap_apply),
+      .o_walk_we             (walk_we),
+      .o_walk_wdata          (walk_wdata),
+      .i_walk_pos            (walk_pos),
+      .i_early_trigger       (early_trigger),
+      .i_trigger_lost        (trigger_lost),
+      .i_queue_count         (queue_count),
+      .i_options             (options),
+      .i_trigger_waiting     (trigger_waiting)
   );
 
   mbf_seq #(
@@ -219,50 +219,50 @@ module mbf_top
       .HAS_TAP     (HAS_TAP),
       .HAS_WAVE_TX (HAS_WAVE_TX)
   ) u_seq (
-      .i_clk           (i_clk),
-      .i_rst_n         (unit_rst_n[RESET_SEQ]),
-      .i_cfg           (cfg),
-      .i_tx_trigger    (i_tx_trigger),
-      .i_tx_desc       (i_tx_desc),
-      .i_sample_count  (sample_count),
-      .i_gap_count     (gap_count),
-      .i_adc_valid     (i_adc_valid),
-      .o_req_valid     (req_valid),
-      .o_req           (req),
-      .i_req_ready     (req_ready),
-      .i_free_valid    (free_valid),
-      .i_free_tag      (free_tag),
-      .o_alloc         (alloc),
-      .o_alloc_ctx     (alloc_ctx),
-      .o_event         (line_event[EVENT_SEQ]),
-      .o_seq_lt_req    (seq_lt_req),
-      .o_seq_lt_index  (seq_lt_index),
-      .i_seq_lt_gnt    (seq_lt_gnt),
-      .i_seq_yield     (seq_yield),
-      .i_seq_lt_rdata  (seq_lt_rdata),
-      .i_seq_lt_written(seq_lt_written),
+      .i_clk                 (i_clk),
+      .i_rst_n               (unit_rst_n[RESET_SEQ]),
+      .i_cfg                 (cfg),
+      .i_tx_trigger          (i_tx_trigger),
+      .i_tx_desc             (i_tx_desc),
+      .i_sample_count        (sample_count),
+      .i_gap_count           (gap_count),
+      .i_adc_valid           (i_adc_valid),
+      .o_req_valid           (req_valid),
+      .o_req                 (req),
+      .i_req_ready           (req_ready),
+      .i_free_valid          (free_valid),
+      .i_free_tag            (free_tag),
+      .o_alloc               (alloc),
+      .o_alloc_ctx           (alloc_ctx),
+      .o_event               (line_event[EVENT_SEQ]),
+      .o_seq_lt_req          (seq_lt_req),
+      .o_seq_lt_index        (seq_lt_index),
+      .i_seq_lt_gnt          (seq_lt_gnt),
+      .i_seq_yield           (seq_yield),
+      .i_seq_lt_rdata        (seq_lt_rdata),
+      .i_seq_lt_written      (seq_lt_written),
       .i_seq_lt_written_index(seq_lt_written_index),
-      .i_seq_entry0    (seq_entry0),
-      .i_bank_active   (bank_active),
-      .i_swap_pending  (swap_pending),
-      .i_swap_frame    (swap_frame),
-      .o_swap_apply    (swap_apply),
-      .i_walk_we       (walk_we),
-      .i_walk_wdata    (walk_wdata),
-      .o_walk_pos      (walk_pos),
-      .o_early_trigger (early_trigger),
-      .o_trigger_lost  (trigger_lost),
-      .o_queue_count   (queue_count),
-      .o_options       (options),
-      .o_trigger_waiting(trigger_waiting)
+      .i_seq_entry0          (seq_entry0),
+      .i_bank_active         (bank_active),
+      .i_swap_pending        (swap_pending),
+      .i_swap_frame          (swap_frame),
+      .o_swap_apply          (swap_apply),
+      .i_walk_we             (walk_we),
+      .i_walk_wdata          (walk_wdata),
+      .o_walk_pos            (walk_pos),
+      .o_early_trigger       (early_trigger),
+      .o_trigger_lost        (trigger_lost),
+      .o_queue_count         (queue_count),
+      .o_options             (options),
+      .o_trigger_waiting     (trigger_waiting)
   );
 
   // --------------------------------------------------------------------------
   // Line context store
   // --------------------------------------------------------------------------
-  logic                                        cfg_we;
-  line_tag_t                                   cfg_tag;
-  line_cfg_t                                   line_cfg_in;
+  logic      cfg_we;
+  line_tag_t cfg_tag;
+  line_cfg_t line_cfg_in;
 
   mbf_lctx #(
       .EVENT_SOURCES  (EVENT_SOURCES),
@@ -289,9 +289,9 @@ module mbf_top
   // --------------------------------------------------------------------------
   // Channel conditioning
   // --------------------------------------------------------------------------
-  logic                                        cond_valid;
-  timestamp_t                                  cond_index;
-  ring_sample_t [NUM_CHANNELS-1:0]             cond_samples;
+  logic                            cond_valid;
+  timestamp_t                      cond_index;
+  ring_sample_t [NUM_CHANNELS-1:0] cond_samples;
 
   mbf_cond u_cond (
       .i_clk          (i_clk),
@@ -313,40 +313,40 @@ module mbf_top
   // --------------------------------------------------------------------------
   // Focusing delay engine
   // --------------------------------------------------------------------------
-  logic                                        setup_entry_valid;
-  line_tag_t                                   setup_tag;
-  bank_set_t                                   setup_banks;
-  line_entry_t                                 setup_entry;
-  spoint_t [NUM_BEAMS-1:0]                     setup_origin;
-  logic                                        setup_elem_valid;
-  logic [CHANNEL_W-1:0]                        setup_channel;
-  element_t                                    setup_elem;
-  spoint_t                                     setup_pos;
-  logic                                        setup_done;
-  logic                                        next_valid;
-  timestamp_t                                  next_ts;
-  ptr_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0]      next_ptr;
-  logic                                        front_valid;
-  marker_t                                     front_marker;
-  depth_index_t                                front_depth;
-  timestamp_t                                  line_ts;
-  logic [GAP_COUNT_W-1:0]                      line_gaps;
-  logic                                        line_tap;
-  logic [NUM_TAP_CHANNELS-1:0][CHANNEL_W-1:0]  line_tap_channels;
-  ptr_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0]      front_ptr;
-  frac_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0]     front_frac;
-  logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0]      active;
-  apod_weight_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] weight;
-  logic                                        ahead_valid;
-  marker_t                                     ahead_marker;
-  timestamp_t                                  ahead_ts;
-  logic                                        ahead_tap;
-  logic [NUM_TAP_CHANNELS-1:0][CHANNEL_W-1:0]  ahead_tap_channels;
-  ptr_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0]      ptr_ahead;
-  logic [1:0][NUM_CHANNELS-1:0][NUM_BEAMS-1:0] active_ahead;
-  logic                                        dbuf_ready;
-  logic                                        apod_ready;
-  logic                                        advance;
+  logic                                                                 setup_entry_valid;
+  line_tag_t                                                            setup_tag;
+  bank_set_t                                                            setup_banks;
+  line_entry_t                                                          setup_entry;
+  spoint_t      [       NUM_BEAMS-1:0]                                  setup_origin;
+  logic                                                                 setup_elem_valid;
+  logic         [       CHANNEL_W-1:0]                                  setup_channel;
+  element_t                                                             setup_elem;
+  spoint_t                                                              setup_pos;
+  logic                                                                 setup_done;
+  logic                                                                 next_valid;
+  timestamp_t                                                           next_ts;
+  ptr_t         [    NUM_CHANNELS-1:0][   NUM_BEAMS-1:0]                next_ptr;
+  logic                                                                 front_valid;
+  marker_t                                                              front_marker;
+  depth_index_t                                                         front_depth;
+  timestamp_t                                                           line_ts;
+  logic         [     GAP_COUNT_W-1:0]                                  line_gaps;
+  logic                                                                 line_tap;
+  logic         [NUM_TAP_CHANNELS-1:0][   CHANNEL_W-1:0]                line_tap_channels;
+  ptr_t         [    NUM_CHANNELS-1:0][   NUM_BEAMS-1:0]                front_ptr;
+  frac_t        [    NUM_CHANNELS-1:0][   NUM_BEAMS-1:0]                front_frac;
+  logic         [    NUM_CHANNELS-1:0][   NUM_BEAMS-1:0]                active;
+  apod_weight_t [    NUM_CHANNELS-1:0][   NUM_BEAMS-1:0]                weight;
+  logic                                                                 ahead_valid;
+  marker_t                                                              ahead_marker;
+  timestamp_t                                                           ahead_ts;
+  logic                                                                 ahead_tap;
+  logic         [NUM_TAP_CHANNELS-1:0][   CHANNEL_W-1:0]                ahead_tap_channels;
+  ptr_t         [    NUM_CHANNELS-1:0][   NUM_BEAMS-1:0]                ptr_ahead;
+  logic         [                 1:0][NUM_CHANNELS-1:0][NUM_BEAMS-1:0] active_ahead;
+  logic                                                                 dbuf_ready;
+  logic                                                                 apod_ready;
+  logic                                                                 advance;
 
   // --------------------------------------------------------------------------
   // Front enable
@@ -354,10 +354,10 @@ module mbf_top
   // The front moves as one pipeline. Each unit takes its own copy of the
   // enable, so no single gate drives the whole front. The copies are kept
   // apart in synthesis, because merged copies would bring back that gate.
-  (* keep *)logic advance_delay;
-  (* keep *)logic advance_apod;
-  (* keep *)logic advance_dbuf;
-  (* keep *)logic advance_rot;
+  (* keep *)logic                                                                 advance_delay;
+  (* keep *)logic                                                                 advance_apod;
+  (* keep *)logic                                                                 advance_dbuf;
+  (* keep *)logic                                                                 advance_rot;
 
   assign advance       = front_valid && dbuf_ready && apod_ready;
   assign advance_delay = front_valid && dbuf_ready && apod_ready;
@@ -457,12 +457,12 @@ module mbf_top
   // --------------------------------------------------------------------------
   // Channel delay buffer
   // --------------------------------------------------------------------------
-  logic                                        window_valid;
-  marker_t                                     window_marker;
-  ring_sample_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] window_sample;
-  logic                                        tap_valid;
-  marker_t                                     tap_marker;
-  ring_sample_t [NUM_TAP_CHANNELS-1:0]         tap_samples;
+  logic                                               window_valid;
+  marker_t                                            window_marker;
+  ring_sample_t [    NUM_CHANNELS-1:0][NUM_BEAMS-1:0] window_sample;
+  logic                                               tap_valid;
+  marker_t                                            tap_marker;
+  ring_sample_t [NUM_TAP_CHANNELS-1:0]                tap_samples;
 
   mbf_dbuf u_dbuf (
       .i_clk               (i_clk),
@@ -504,12 +504,12 @@ module mbf_top
   // --------------------------------------------------------------------------
   logic                                        rot_valid;
   marker_t                                     rot_marker;
-  product_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0]  rot_i;
-  product_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0]  rot_q;
+  product_t  [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] rot_i;
+  product_t  [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] rot_q;
   logic                                        sum_valid;
   marker_t                                     sum_marker;
-  beam_sum_t [NUM_BEAMS-1:0]                   sum_i;
-  beam_sum_t [NUM_BEAMS-1:0]                   sum_q;
+  beam_sum_t [   NUM_BEAMS-1:0]                sum_i;
+  beam_sum_t [   NUM_BEAMS-1:0]                sum_q;
 
   mbf_rot u_rot (
       .i_clk              (i_clk),
@@ -550,9 +550,9 @@ module mbf_top
   // --------------------------------------------------------------------------
   // Beam filter
   // --------------------------------------------------------------------------
-  logic                                        filt_valid;
-  marker_t                                     filt_marker;
-  iq_pair_t [NUM_BEAMS-1:0]                    filt_iq;
+  logic                     filt_valid;
+  marker_t                  filt_marker;
+  iq_pair_t [NUM_BEAMS-1:0] filt_iq;
 
   mbf_bfilt u_bfilt (
       .i_clk        (i_clk),
@@ -573,9 +573,9 @@ module mbf_top
   // --------------------------------------------------------------------------
   // Compounding accumulator
   // --------------------------------------------------------------------------
-  logic                                        out_valid;
-  marker_t                                     out_marker;
-  iq_pair_t [NUM_BEAMS-1:0]                    out_iq;
+  logic                     out_valid;
+  marker_t                  out_marker;
+  iq_pair_t [NUM_BEAMS-1:0] out_iq;
 
   if (HAS_COMPOUND) begin : g_comp
     localparam int RESET_COMP = RESET_BASE;
@@ -608,9 +608,9 @@ module mbf_top
   // --------------------------------------------------------------------------
   // Channel-data tap, delayed to the beam path's latency
   // --------------------------------------------------------------------------
-  logic                                        tap_out_valid;
-  marker_t                                     tap_out_marker;
-  ring_sample_t [NUM_TAP_CHANNELS-1:0]         tap_out_samples;
+  logic                                tap_out_valid;
+  marker_t                             tap_out_marker;
+  ring_sample_t [NUM_TAP_CHANNELS-1:0] tap_out_samples;
 
   if (HAS_TAP) begin : g_tap
     localparam int BACK_LATENCY = ROT_LATENCY + SUM_LATENCY + BFILT_LATENCY +
@@ -698,9 +698,11 @@ module mbf_top
 
   // The activity formed a cycle ahead agrees with that of this cycle
   a_active_ahead :
-  assert property (@(posedge i_clk) disable iff (!check_rst_n)
-      $past(check_rst_n) && front_valid
-      |-> active == $past(advance ? active_ahead[1] : active_ahead[0]));
+  assert property (@(posedge i_clk) disable iff (!check_rst_n) $past(
+      check_rst_n
+  ) && front_valid |-> active == $past(
+      advance ? active_ahead[1] : active_ahead[0]
+  ));
 
   // --------------------------------------------------------------------------
   // Line switch
