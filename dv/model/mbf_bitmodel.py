@@ -632,6 +632,7 @@ class LineResult:
     weight: np.ndarray
     tap: np.ndarray = None           # (length, 4) raw 16-bit tap samples
     report: int = None               # beat after which the cause reaches the line status
+    lost: bool = False               # a needed pair inside its window read a lost sample
 
 
 def needed_pairs(entry, tables, has_wave_tx=True, accept=False):
@@ -687,6 +688,7 @@ def line(values, flags, line_ts, entry, tables, has_wave_tx=True, accept=False, 
     # Window selection
     base = ptr.min(axis=2, keepdims=True)
     index = ptr - base
+    clamped = index > WINDOW_DEPTH - 1
     where = line_ts + base + np.minimum(index, WINDOW_DEPTH - 1)
     lost = (where < 0) | (where >= values.shape[1])
     if late is not None:
@@ -696,20 +698,24 @@ def line(values, flags, line_ts, entry, tables, has_wave_tx=True, accept=False, 
     sample = np.where(lost, 0, values[channel, where])
     overrange = flags[channel, where] & ~lost
 
-    # Checks on needed pairs, tap lines have no delay check
+    # Checks on needed pairs, tap lines have no delay check. A clamped pair
+    # raises WINDOW alone, so the lost and overrange flags of the sample at
+    # base + 15 are never taken from it.
+    reported = active & ~clamped
     outside = (frac < FRAC_MIN) | (frac > FRAC_MAX)
     if entry.tap:
         outside = np.zeros_like(outside)
-    cause, cause_sample, report = line_cause((active & lost).any(axis=(1, 2)),
-                                             (active & (index > WINDOW_DEPTH - 1)).any(axis=(1, 2)),
+    cause, cause_sample, report = line_cause((reported & lost).any(axis=(1, 2)),
+                                             (active & clamped).any(axis=(1, 2)),
                                              (active & outside).any(axis=(1, 2)), adc)
-    overrange_count = min(int(np.sum(active & overrange)), OVERRANGE_MAX)
+    overrange_count = min(int(np.sum(reported & overrange)), OVERRANGE_MAX)
+    any_lost = bool((reported & lost).any())
 
     if entry.tap:
         tap = sample[:, list(entry.tap_channels), 0]
         raw = (tap & 0x7FFF) | (overrange[:, list(entry.tap_channels), 0].astype(np.int64) << 15)
         return LineResult(None, cause, cause_sample, overrange_count, False, ptr, frac, weight, raw,
-                          report)
+                          report, any_lost)
 
     # Rotation and sum
     omega = np.empty((count, BEAMS), dtype=np.int64)
@@ -732,7 +738,7 @@ def line(values, flags, line_ts, entry, tables, has_wave_tx=True, accept=False, 
                                                tables.gain, tables.gain_shift)
             saturated |= clip
     return LineResult(iq, cause, cause_sample, overrange_count, saturated, ptr, frac, weight,
-                      report=report)
+                      report=report, lost=any_lost)
 
 
 # ----------------------------------------------------------------------------
@@ -1365,6 +1371,7 @@ class Descriptor:
     tap: bool = False
     flags: int = 0
     rejects: int = 0                 # BUSY descriptor: triggers in the run
+    count_fixed: bool = False        # dropped line whose overrange count the model fixes
     triggers: list = field(default_factory=list)     # triggers that this descriptor records
 
     @property
@@ -1443,11 +1450,13 @@ def _late_pairs(firing, time_lo, time_hi):
     lag_lo = time_lo[:, None, None] - firing.timestamp - ptr
     lag_hi = time_hi[:, None, None] - firing.timestamp - ptr
     late = np.zeros_like(active)
+    # A clamped pair never reports a lost sample, so it decides nothing here
+    active = active & (ptr - ptr.min(axis=2, keepdims=True) <= WINDOW_DEPTH - 1)
     # The buffer counts its lag from its input, which is COND_LATENCY cycles
     # behind the ADC pins that the model's time follows. At the pins the kept
     # bound is LAG_KEPT + COND_LATENCY only while every cycle is valid, so
     # LAG_KEPT itself is used, which also holds across an ADC gap.
-    late[0] = lag_lo[0] > LAG_LOST + COND_LATENCY
+    late[0] = active[0] & (lag_lo[0] > LAG_LOST + COND_LATENCY)
     open_pairs = active & ~late & (lag_hi > LAG_KEPT)
     if not (active & late)[0].any() and open_pairs.any():
         raise Undecided(f"line at {firing.timestamp}: ring overrun or not, "
@@ -1828,8 +1837,16 @@ def run(block, codes, overrange, triggers, build=None, gaps=(), info=None, stall
         elif result is None:
             descriptors.append(Descriptor(firing.index, firing.timestamp, 3, firing.cause))
         elif cause != DROP_NONE:
+            # The delay buffer sends its cause with the count, so a WINDOW or
+            # ADC drop carries the count. An OVERRUN line is left open,
+            # because the overrange flag of a lost sample is not specified.
+            fixed = cause == result.cause and cause in (DROP_WINDOW, DROP_ADC) \
+                and not result.lost
+            count = result.overrange if fixed else 0
             descriptors.append(Descriptor(firing.index, firing.timestamp, 3, cause,
-                                          beams=beams, tap=entry.tap))
+                                          beams=beams, tap=entry.tap, overrange=count,
+                                          flags=FLAG_OVERRANGE if count else 0,
+                                          count_fixed=fixed))
         else:
             line_flags = (FLAG_EARLY if firing.early else 0) | \
                 (FLAG_OVERRANGE if result.overrange else 0) | \
@@ -1919,6 +1936,8 @@ def write_descriptors(descriptors, path, first_trigger=0):
                 checks = 1 | 2 | 4 | 8
             elif d.cause == DROP_COMPOUND:
                 checks = 4
+            elif d.count_fixed:
+                checks = 2
             samples = d.samples if complete else 0
             beams = 1 if busy or token else d.beams
             handle.write(f"D {n} {d.state} {CAUSE_CODES[d.cause]} {d.index} "
