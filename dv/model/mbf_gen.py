@@ -182,7 +182,8 @@ def main(argv=None):
     with open(args.scene) as handle:
         if "release" in json.load(handle):
             import mbf_release
-            shots, descriptors = mbf_release.generate(args.scene, args.out)
+            build = bm.Build(False, False, False) if args.minimal else None
+            shots, descriptors = mbf_release.generate(args.scene, args.out, build)
             complete = sum(d.state == 2 for d in descriptors)
             print(f"GEN {os.path.basename(args.scene)} triggers={len(shots)} "
                   f"descriptors={len(descriptors)} complete={complete} out={args.out}")

@@ -12,6 +12,7 @@ import numpy as np
 
 import mbf_bitmodel as bm
 import mbf_gen
+import mbf_geom
 import mbf_scene
 
 # ----------------------------------------------------------------------------
@@ -37,6 +38,11 @@ STORM_LEAD     = 2000         # samples from the last line that holds a tag to t
 STALL_TAIL     = 1200         # bus stall past the last storm trigger
 NEAR_SEPARATION = 4e-3        # wide beams whose window error starts at beat 0
 CAUSE_MARGIN   = 32           # samples on either side of a late ADC gap
+GAP_SPACING    = 2            # samples between the one-cycle gaps of a counted run
+FLAG_SEPARATION = 8e-3        # wide beams whose clamped pairs read loaded samples
+LOW_BEAM_HEIGHT = 3.5e-3      # depth of the nearly flat beam at the line's first sample
+LOW_BEAM_STEER  = 80.0        # degrees from the normal, so no element is in its aperture
+LOW_F_NUMBER    = 4.0
 
 
 @dataclass
@@ -48,7 +54,10 @@ class Shot:
     desc: int = None                 # trigger descriptor, the entry's own when None
     adc_gap: bool = False
     gap_offset: int = GAP_OFFSET     # ADC gap this many samples after the trigger
+    gap_count: int = 1               # gaps GAP_SPACING samples apart from gap_offset on
+    gap_cycles: int = GAP_CYCLES
     stall: int = None                # bus stalled this many samples from the trigger
+    overrange: list = None           # (channel, sample after the trigger) flagged in the echo
 
 
 # ----------------------------------------------------------------------------
@@ -90,6 +99,27 @@ def wide(entry, separation=12e-3, f_number=0.5):
     for b, beam in enumerate(entry.beams):
         offset = (-0.5 if b == 0 else 0.5) * separation
         beam.ox = int(round(offset / 1e-6 * 64))
+    return entry
+
+
+def low_beam(scene, entry, height=LOW_BEAM_HEIGHT, steer=LOW_BEAM_STEER, f_number=LOW_F_NUMBER):
+    """Beam 1 nearly parallel to the face, just above beam 0's first focus.
+
+    Its pointers are the smallest on the channels under beam 0, so it sets
+    their window base while it weights no element, and every weighted pair
+    of beam 0 there reads far above the base.
+    """
+    entry = replace(entry, beams=[replace(b) for b in entry.beams])
+    entry.beams_minus_one = 1
+    entry.f_number = int(round(f_number * 16))
+    first = entry.beams[0]
+    angle = np.radians(steer)
+    start = entry.start_sample / 2 * scene.sound_speed / scene.sample_rate
+    origin = np.array([mbf_geom.from_table(first.ox) - start * np.sin(angle),
+                       height - start * np.cos(angle)])
+    code_x, code_z = (int(v) for v in mbf_geom.to_table(origin))
+    entry.beams[1] = bm.BeamEntry(code_x, code_z, *mbf_scene.direction_code(angle),
+                                  first.nco_profile)
     return entry
 
 
@@ -370,10 +400,73 @@ def slot_end(scene, step=0x2400, short=64):
     return shots
 
 
+def earliest_end(entry, tables):
+    """Fewest samples from a line's trigger to its last beat, bound by its data."""
+    ptr, _, _, active = bm.needed_pairs(entry, tables)
+    count = ptr.shape[0]
+    needed = np.where(active, ptr, -1).max(axis=(1, 2))
+    return int((np.maximum.accumulate(needed - np.arange(count)) + np.arange(count))[-1]) + 1
+
+
+def gap_count(scene, gaps=256):
+    """A line across which a run of one-cycle ADC gaps begins, between plain lines.
+
+    Each gap counts alone, so the line is an ADC drop for any number of them.
+    """
+    tables = mbf_scene.bit_tables(scene)
+    plain = templates(scene)[0]
+    target = Shot(replace(plain), 0, adc_gap=True, gap_count=gaps, gap_cycles=1)
+    last = target.gap_offset + GAP_SPACING * (gaps - 1)
+    if last + CAUSE_MARGIN > earliest_end(target.entry, tables):
+        raise ValueError(f"{gaps} gaps do not fit inside the line")
+    return [Shot(replace(plain), 0), target, Shot(replace(plain), 0)]
+
+
+def clamped_reads(entry, tables):
+    """(beat, channel, sample after the trigger) of every clamped read of a needed pair."""
+    ptr, _, _, active = bm.needed_pairs(entry, tables)
+    base = ptr.min(axis=2)
+    clamped = (active & (ptr - base[:, :, None] > bm.WINDOW_DEPTH - 1)).any(axis=2)
+    beats, channels = np.nonzero(clamped)
+    return beats, channels, base[beats, channels] + bm.WINDOW_DEPTH - 1
+
+
+def window_clamp(scene):
+    """Window-error lines whose clamped sample carries a flag that must not be reported.
+
+    On the first, the sample at base + 15 of every clamped pair is flagged as
+    overrange. The pairs that read within their windows hold the front, so
+    those samples are normally loaded when the clamped pairs read them. On
+    the second, every weighted pair is clamped and the line waits behind a
+    long one until those samples are overwritten in the ring.
+    """
+    tables = mbf_scene.bit_tables(scene)
+    plain = templates(scene)[0]
+    flagged = Shot(wide(plain, separation=FLAG_SEPARATION), 0)
+    _, channels, samples = clamped_reads(flagged.entry, tables)
+    if len(channels) == 0:
+        raise ValueError("no weighted pair of the flagged line leaves its window")
+    flagged.overrange = sorted(set(zip(channels.tolist(), samples.tolist())))
+    long = Shot(replace(plain, length=LONG_LENGTH), 0)
+    late = Shot(low_beam(scene, plain), 0, gap=LATE_OFFSET)
+
+    # The late line's first beat follows the long line's last, which cannot
+    # come before its data. Every clamped sample of beat 0 must be lost then.
+    ptr, _, _, active = bm.needed_pairs(late.entry, tables)
+    beats, _, samples = clamped_reads(late.entry, tables)
+    inside = active & (ptr - ptr.min(axis=2, keepdims=True) <= bm.WINDOW_DEPTH - 1)
+    lag = earliest_end(long.entry, tables) + 1 - LATE_OFFSET - samples[beats == 0]
+    if inside[0].any() or len(lag) == 0 or lag.min() <= bm.LAG_LOST + bm.COND_LATENCY:
+        raise ValueError("the late line's clamped samples are not surely lost at its first beat")
+    return [Shot(replace(plain), 0), flagged, Shot(replace(plain), 0), long, late,
+            Shot(replace(plain), 0)]
+
+
 PLANS = dict(member_drops=member_drops, busy_group=busy_group, bursts=bursts,
              delay_steps=delay_steps, last_token=last_token, place_tokens=place_tokens,
              short_lines=short_lines, interval_scan=interval_scan, tag_storm=tag_storm,
-             cause_order=cause_order, slot_end=slot_end)
+             cause_order=cause_order, slot_end=slot_end, gap_count=gap_count,
+             window_clamp=window_clamp)
 
 
 # ----------------------------------------------------------------------------
@@ -457,7 +550,8 @@ def backlog(shots, last):
 
 def gaps_of(shots, times):
     """ADC valid gaps (sample, cycles) of the shots that ask for one."""
-    return [(t + shot.gap_offset, GAP_CYCLES) for t, shot in zip(times, shots) if shot.adc_gap]
+    return [(t + shot.gap_offset + GAP_SPACING * n, shot.gap_cycles)
+            for t, shot in zip(times, shots) if shot.adc_gap for n in range(shot.gap_count)]
 
 
 def stalls_of(shots, times):
@@ -474,7 +568,7 @@ def with_stride(writes, stride):
 
 
 def zero_run(scene, shots, tables=None, stride=None):
-    """Descriptors of a plan on silent ADC data, for rule checks."""
+    """Descriptors of a plan on silent ADC data with its own flags, for rule checks."""
     tables = tables or mbf_scene.bit_tables(scene)
     entries = [replace(shot.entry, tx_desc=index) for index, shot in enumerate(shots)]
     block = bm.program(with_stride(mbf_gen.writes_for(entries, tables), stride))
@@ -484,11 +578,15 @@ def zero_run(scene, shots, tables=None, stride=None):
                 for t, e, shot in zip(times, entries, shots)]
     gaps = gaps_of(shots, times)
     codes = np.zeros((bm.CHANNELS, total), dtype=np.int64)
-    return bm.run(block, codes, np.zeros_like(codes, dtype=bool), triggers, gaps=gaps,
+    flags = np.zeros_like(codes, dtype=bool)
+    for time, shot in zip(times, shots):
+        for channel, sample in shot.overrange or ():
+            flags[channel, time + sample] = True
+    return bm.run(block, codes, flags, triggers, gaps=gaps,
                   stalls=stalls_of(shots, times)), times
 
 
-def generate(path, out):
+def generate(path, out, build=None):
     """Program, triggers, gaps, reads and expected lines of a release case."""
     scene, release = load_case(path)
     plan = dict(release)
@@ -522,6 +620,16 @@ def generate(path, out):
     codes = np.zeros((bm.CHANNELS, total), dtype=np.int64)
     flags = np.zeros((bm.CHANNELS, total), dtype=bool)
     channel_data = [echo.channels(f.aperture_start) for f, echo in zip(scene.firings, echo_list)]
+
+    # A shot with its own overrange flags plays an echo file of its own
+    for shot in shots:
+        if shot.overrange:
+            data, over = channel_data[shot.template]
+            over = over.copy()
+            channels, samples = zip(*shot.overrange)
+            over[list(channels), list(samples)] = True
+            channel_data.append((data, over))
+            shot.template = len(channel_data) - 1
     for number, shot in enumerate(shots):
         data, over = channel_data[shot.template]
         end = times[number + 1] if number + 1 < len(times) else total
@@ -534,7 +642,8 @@ def generate(path, out):
     gaps = gaps_of(shots, times)
     info = {}
     stalls = stalls_of(shots, times)
-    descriptors = bm.run(block, codes, flags, triggers, gaps=gaps, info=info, stalls=stalls)
+    descriptors = bm.run(block, codes, flags, triggers, build, gaps=gaps, info=info,
+                         stalls=stalls)
     problems = bm.record_problems(descriptors, len(triggers))
     if problems:
         raise RuntimeError("trigger record: " + "; ".join(problems))

@@ -426,3 +426,124 @@ def test_gap_before_a_trigger_on_its_sample_leaves_the_line(scene):
     descriptors = bm.run(block, codes, np.zeros_like(codes, dtype=bool),
                          [(t, 0) for t in times], gaps=[(times[1], 5)])
     assert [d.cause for d in descriptors] == ["none", "none"]
+
+
+# ----------------------------------------------------------------------------
+# Gaps counted across one line
+# ----------------------------------------------------------------------------
+
+@pytest.mark.parametrize("count", [1, 255, 256, 257, 511, 512, 513, 1200])
+def test_every_gap_count_drops_the_line(scene, count):
+    # The model takes each gap alone, so no count wraps to a complete line
+    base = rel.templates(scene)[0]
+    target = rel.Shot(replace(base, length=rel.LONG_LENGTH), 0, adc_gap=True, gap_count=count,
+                      gap_cycles=1)
+    tables = mbf_scene.bit_tables(scene)
+    last = target.gap_offset + rel.GAP_SPACING * (count - 1)
+    assert last + rel.CAUSE_MARGIN < rel.earliest_end(target.entry, tables)
+    shots = [rel.Shot(replace(base), 0), target, rel.Shot(replace(base), 0)]
+    descriptors, times = rel.zero_run(scene, shots)
+    assert len(rel.gaps_of(shots, times)) == count
+    assert [(d.state, d.cause) for d in descriptors] == [
+        (2, "none"), (3, bm.DROP_ADC), (2, "none")]
+    assert descriptors[1].count_fixed and descriptors[1].overrange == 0
+
+
+@pytest.mark.parametrize("count", [256, 257])
+def test_gap_count_plan(scene, count):
+    shots = rel.gap_count(scene, count)
+    descriptors, times = rel.zero_run(scene, shots)
+    gaps = rel.gaps_of(shots, times)
+    assert len(gaps) == count and all(cycles == 1 for _, cycles in gaps)
+    assert all(times[1] < sample < times[2] for sample, _ in gaps)
+    assert [d.cause for d in descriptors] == ["none", bm.DROP_ADC, "none"]
+
+
+def test_gaps_between_lines_drop_neither(scene):
+    # Gaps after the first line's last beat and before the next trigger
+    base = rel.templates(scene)[0]
+    tables = mbf_scene.bit_tables(scene)
+    lead = rel.Shot(replace(base), 0, adc_gap=True, gap_count=100, gap_cycles=1)
+    lead.gap_offset = rel.earliest_end(base, tables) + bm.LOAD_MAX + bm.SWITCH_MAX + bm.SETUP_MAX
+    shots = [lead, rel.Shot(replace(base), 0)]
+    descriptors, times = rel.zero_run(scene, shots)
+    assert max(sample for sample, _ in rel.gaps_of(shots, times)) < times[1]
+    assert [d.cause for d in descriptors] == ["none", "none"]
+
+
+# ----------------------------------------------------------------------------
+# Clamped window reads
+# ----------------------------------------------------------------------------
+
+def _window_line(scene):
+    tables = mbf_scene.bit_tables(scene)
+    entry = rel.wide(rel.templates(scene)[0], separation=rel.FLAG_SEPARATION)
+    ptr, _, _, active = bm.needed_pairs(entry, tables)
+    index = ptr - ptr.min(axis=2, keepdims=True)
+    clamped = active & (index > bm.WINDOW_DEPTH - 1)
+    assert clamped[0].any()
+    return tables, entry, ptr, active, clamped
+
+
+def _stream(ptr):
+    samples = int(ptr.max()) + 64
+    return np.zeros((bm.CHANNELS, samples), dtype=np.int64), \
+        np.zeros((bm.CHANNELS, samples), dtype=bool)
+
+
+def _reads(ptr, pairs):
+    """(channel, sample) read by each pair, clamped to base + 15."""
+    base = ptr.min(axis=2, keepdims=True)
+    where = base + np.minimum(ptr - base, bm.WINDOW_DEPTH - 1)
+    beats, channels, beams = np.nonzero(pairs)
+    return channels, where[beats, channels, beams]
+
+
+def test_clamped_overrange_is_not_counted(scene):
+    tables, entry, ptr, active, clamped = _window_line(scene)
+    values, flags = _stream(ptr)
+    channels, samples = _reads(ptr, clamped)
+    flags[channels, samples] = True
+    result = bm.line(values, flags, 0, entry, tables)
+    assert result.cause == bm.DROP_WINDOW
+
+    # Pairs inside their windows that read the same samples still count
+    inside = active & ~clamped
+    channels, samples = _reads(ptr, inside)
+    assert result.overrange == int(flags[channels, samples].sum())
+    channels, samples = _reads(ptr, active)
+    assert result.overrange < int(flags[channels, samples].sum())
+
+
+def test_clamped_lost_sample_is_a_window_error(scene):
+    tables, entry, ptr, active, clamped = _window_line(scene)
+    values, flags = _stream(ptr)
+    result = bm.line(values, flags, 0, entry, tables, late=clamped.copy())
+    assert result.cause == bm.DROP_WINDOW and not result.lost
+    first = int(np.nonzero(clamped.any(axis=(1, 2)))[0][0])
+    assert result.cause_sample == first
+
+
+def test_overrun_of_another_pair_wins_on_the_clamped_beat(scene):
+    tables, entry, ptr, active, clamped = _window_line(scene)
+    values, flags = _stream(ptr)
+    first = int(np.nonzero(clamped.any(axis=(1, 2)))[0][0])
+    late = clamped.copy()
+    inside = np.argwhere(active[first] & ~clamped[first])[0]
+    late[first, inside[0], inside[1]] = True
+    result = bm.line(values, flags, 0, entry, tables, late=late)
+    assert (result.cause, result.cause_sample) == (bm.DROP_OVERRUN, first)
+
+    # The overrange of a pair inside its window is still counted
+    channels, samples = _reads(ptr, active & ~clamped)
+    flags[channels[:1], samples[:1]] = True
+    assert bm.line(values, flags, 0, entry, tables).overrange >= 1
+
+
+def test_window_clamp_plan(scene):
+    shots = rel.window_clamp(scene)
+    descriptors, _ = rel.zero_run(scene, shots)
+    assert [d.cause for d in descriptors] == ["none", bm.DROP_WINDOW, "none", "none",
+                                              bm.DROP_WINDOW, "none"]
+    assert descriptors[1].count_fixed and descriptors[4].count_fixed
+    assert descriptors[1].overrange > 0 and descriptors[4].overrange == 0
