@@ -98,7 +98,9 @@ SCENES = linear_7m5_points convex_2m5_c1400_45deg phased_2m5_45deg_near \
          release_bursts_mid_1 release_bursts_mid_2 release_bursts_full_1 release_bursts_full_2 \
          release_delay_steps release_last_token release_place_tokens release_interval_scan \
          release_short_lines release_storm_tags release_storm_tags_token release_cause_order \
-         release_slot_end linear_7m5_near_multiline phased_2m5_45deg_wide
+         release_slot_end linear_7m5_near_multiline phased_2m5_45deg_wide \
+         release_gap_count_256 release_gap_count_257 release_window_clamp
+MIN_RELEASES = gap_count_256 gap_count_257 window_clamp
 SCENE_DIR = build/scenes
 
 ACCURACY_CASE    = $(SCENE_DIR)/accuracy_front/front.txt
@@ -110,6 +112,7 @@ RANDOM_PLANS     = busy_group place_tokens
 scenes: $(SCENES:%=$(SCENE_DIR)/%/expect.txt) $(SCENE_DIR)/min_linear_7m5_points/expect.txt \
         $(SCENE_DIR)/min_linear_7m5_near_multiline/expect.txt $(ACCURACY_CASE) \
         $(SCENE_DIR)/min_phased_2m5_45deg_wide/expect.txt \
+        $(MIN_RELEASES:%=$(SCENE_DIR)/min_release_%/expect.txt) \
         $(RANDOM_SEEDS:%=$(SCENE_DIR)/random_%/summary.json) \
         $(RANDOM_MIN_SEEDS:%=$(SCENE_DIR)/min_random_%/summary.json) \
         $(RANDOM_PLANS:%=$(SCENE_DIR)/random_plan_%/phase1/expect.txt)
@@ -119,6 +122,9 @@ $(SCENE_DIR)/%/expect.txt: dv/tests/cases/%.json $(wildcard dv/model/*.py)
 
 $(SCENE_DIR)/release_%/expect.txt: dv/tests/cases/release/%.json dv/tests/cases/release/base.json $(wildcard dv/model/*.py)
 	$(PYTHON) dv/model/mbf_gen.py $< --out $(@D)
+
+$(SCENE_DIR)/min_release_%/expect.txt: dv/tests/cases/release/%.json dv/tests/cases/release/base.json $(wildcard dv/model/*.py)
+	$(PYTHON) dv/model/mbf_gen.py $< --minimal --out $(@D)
 
 $(SCENE_DIR)/min_linear_7m5_points/expect.txt: dv/tests/cases/linear_7m5_points.json $(wildcard dv/model/*.py)
 	$(PYTHON) dv/model/mbf_gen.py $< --minimal --out $(@D)
