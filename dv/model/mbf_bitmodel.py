@@ -1413,12 +1413,17 @@ def _bounds_of_line(firing, leave, previous_end):
     # A sample cannot be taken before its data, nor faster than one per cycle.
     # The switch loses at most SWITCH_MAX cycles after the later of the setup
     # and the previous line's last beat, so the first beat follows one cycle
-    # after that.
-    data = firing.timestamp + np.maximum.accumulate(needed - np.arange(count)) + np.arange(count)
+    # after that. A clamped pair does not hold the front, so only pairs inside
+    # their windows bound the earliest time.
+    holding = active & (ptr - ptr.min(axis=2, keepdims=True) <= WINDOW_DEPTH - 1)
+    held = np.where(holding, ptr, -1).max(axis=(1, 2))
+    steps = np.arange(count)
+    data = firing.timestamp + np.maximum.accumulate(needed - steps) + steps
+    data_lo = firing.timestamp + np.maximum.accumulate(held - steps) + steps
     first_lo = max(leave[0] + SETUP_MIN, previous_end[0] + 1)
     first_hi = max(leave[1] + SETUP_TIME, previous_end[1]) + SWITCH_MAX + 1
-    time_lo = np.maximum(first_lo + np.arange(count), data + 1)
-    time_hi = np.maximum(first_hi + np.arange(count), data + LOAD_MAX)
+    time_lo = np.maximum(first_lo + steps, data_lo + 1)
+    time_hi = np.maximum(first_hi + steps, data + LOAD_MAX)
     return time_lo, time_hi, nearest, needed
 
 

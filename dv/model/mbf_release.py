@@ -401,9 +401,13 @@ def slot_end(scene, step=0x2400, short=64):
 
 
 def earliest_end(entry, tables):
-    """Fewest samples from a line's trigger to its last beat, bound by its data."""
+    """Fewest samples from a line's trigger to its last beat, bound by its data.
+
+    Only pairs inside their windows hold the front.
+    """
     ptr, _, _, active = bm.needed_pairs(entry, tables)
     count = ptr.shape[0]
+    active = active & (ptr - ptr.min(axis=2, keepdims=True) <= bm.WINDOW_DEPTH - 1)
     needed = np.where(active, ptr, -1).max(axis=(1, 2))
     return int((np.maximum.accumulate(needed - np.arange(count)) + np.arange(count))[-1]) + 1
 
