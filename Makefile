@@ -265,7 +265,7 @@ CROSSINGS_NETLIST ?= $(SYNTH_DIR)/$(TOP)/$(TOP).v
 CROSSINGS_DIR      = $(SYNTH_DIR)/crossings
 CROSSINGS          = word   u_regs.u_ram.o_seq_lt_rdata*                   u_seq.*                 \
                      alloc  {u_regs.u_ram.o_seq_lt_rdata* u_seq.*}         u_lctx.*                 \
-                     swap   {u_regs.u_ram.o_seq_lt_rdata* u_seq.*}         {u_regs.active_r* u_regs.pending_r* u_regs.events_r*} \
+                     swap   {u_regs.u_ram.o_seq_lt_rdata* u_seq.*}         {u_regs.u_bank.active_r* u_regs.u_bank.pending_r* u_regs.u_csr.events_r*} \
                      sample u_dbuf.out_sample_r*                           u_rot.*
 
 synth-crossings:

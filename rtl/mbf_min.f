@@ -5,6 +5,8 @@ rtl/mbf_ram_sp.sv
 rtl/mbf_ram_tp.sv
 rtl/mbf_regs_ram.sv
 rtl/mbf_regs_coef.sv
+rtl/mbf_regs_csr.sv
+rtl/mbf_regs_bank.sv
 rtl/mbf_regs.sv
 rtl/mbf_seq.sv
 rtl/mbf_lctx.sv

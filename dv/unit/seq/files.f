@@ -6,6 +6,8 @@ dv/models/RM_IHPSG13_1P_1024x32_c2_bm_bist.sv
 dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.sv
 rtl/mbf_regs_ram.sv
 rtl/mbf_regs_coef.sv
+rtl/mbf_regs_csr.sv
+rtl/mbf_regs_bank.sv
 rtl/mbf_regs.sv
 rtl/mbf_lctx.sv
 rtl/mbf_seq.sv
