@@ -6,6 +6,8 @@
 #   cfg     settings of a tag (property-directed reachability on the model
 #           after ABC's register correspondence and rewriting)
 # The ownership properties are part of every group.
+# The harness takes the parameters that mbf_top gives the store: seven event
+# sources and two release sources.
 
 [tasks]
 own

@@ -5,7 +5,7 @@
 module mbf_lctx_formal
   import mbf_pkg::*;
 #(
-    parameter int EVENT_SOURCES   = 6,
+    parameter int EVENT_SOURCES   = 7,
     parameter int RELEASE_SOURCES = 2,
     // Property group: 0 all, 1 ownership only, 2 status, 3 context, 4 settings
     parameter int GROUP           = 0

@@ -5,7 +5,7 @@
 module mbf_lctx_shadow
   import mbf_pkg::*;
 #(
-    parameter int EVENT_SOURCES   = 6,
+    parameter int EVENT_SOURCES   = 7,
     parameter int RELEASE_SOURCES = 2
 ) (
     input  logic                               i_clk,

@@ -7,7 +7,7 @@
 module tb_mbf_lctx_checker;
   import mbf_pkg::*;
 
-  localparam int SOURCES = 6;
+  localparam int SOURCES = 7;
   localparam int RELEASES = 2;
   localparam int CYCLES = 20000;
   localparam int WATCHDOG = CYCLES + 1000;
