@@ -138,4 +138,46 @@ module mbf_ram_sp #(
     $error("mbf_ram_sp: no macro for %0dx%0d", DEPTH, WIDTH);
   end
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // The wrapper has no reset, so the checks hold from the first clock edge.
+  // An unknown i_we would drive both the write and the read enable of the
+  // macro unknown, where the macro allows only one of them.
+  property p_enable_known;
+    @(posedge i_clk) !$isunknown(
+        i_en
+    );
+  endproperty
+  a_enable_known :
+  assert property (p_enable_known)
+  else $error("mbf_ram_sp: unknown enable");
+
+  property p_access_known;
+    @(posedge i_clk) i_en |-> !$isunknown(
+        {i_we, i_addr}
+    );
+  endproperty
+  a_access_known :
+  assert property (p_access_known)
+  else $error("mbf_ram_sp: unknown write enable or address %h", i_addr);
+
+  property p_address_range;
+    @(posedge i_clk) i_en |-> (int'(i_addr) < DEPTH);
+  endproperty
+  a_address_range :
+  assert property (p_address_range)
+  else $error("mbf_ram_sp: address %0d past depth %0d", i_addr, DEPTH);
+
+  property p_write_known;
+    @(posedge i_clk) (i_en && i_we) |-> !$isunknown(
+        {i_wmask, i_wdata & i_wmask}
+    );
+  endproperty
+  a_write_known :
+  assert property (p_write_known)
+  else $error("mbf_ram_sp: unknown write data or mask at address %0d", i_addr);
+`endif
+
 endmodule

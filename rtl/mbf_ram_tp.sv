@@ -84,4 +84,61 @@ module mbf_ram_tp #(
     $error("mbf_ram_tp: no macro for %0dx%0d", DEPTH, WIDTH);
   end
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // The wrapper has no reset, so the checks hold from the first clock edge
+  property p_enable_known;
+    @(posedge i_clk) !$isunknown(
+        {i_wr_en, i_rd_en}
+    );
+  endproperty
+  a_enable_known :
+  assert property (p_enable_known)
+  else $error("mbf_ram_tp: unknown write or read enable");
+
+  property p_write_known;
+    @(posedge i_clk) i_wr_en |-> !$isunknown(
+        {i_wr_addr, i_wr_data}
+    );
+  endproperty
+  a_write_known :
+  assert property (p_write_known)
+  else $error("mbf_ram_tp: unknown write address %h or data", i_wr_addr);
+
+  property p_read_known;
+    @(posedge i_clk) i_rd_en |-> !$isunknown(
+        i_rd_addr
+    );
+  endproperty
+  a_read_known :
+  assert property (p_read_known)
+  else $error("mbf_ram_tp: unknown read address");
+
+  property p_write_range;
+    @(posedge i_clk) i_wr_en |-> (int'(i_wr_addr) < DEPTH);
+  endproperty
+  a_write_range :
+  assert property (p_write_range)
+  else $error("mbf_ram_tp: write address %0d past depth %0d", i_wr_addr, DEPTH);
+
+  property p_read_range;
+    @(posedge i_clk) i_rd_en |-> (int'(i_rd_addr) < DEPTH);
+  endproperty
+  a_read_range :
+  assert property (p_read_range)
+  else $error("mbf_ram_tp: read address %0d past depth %0d", i_rd_addr, DEPTH);
+
+  // The two-port macro does not resolve a read of the address written in the
+  // same cycle and returns unknown data. The rule is kept for the flop mapping
+  // too, so that a unit behaves alike on either mapping.
+  property p_no_read_during_write;
+    @(posedge i_clk) (i_wr_en && i_rd_en) |-> (i_wr_addr != i_rd_addr);
+  endproperty
+  a_no_read_during_write :
+  assert property (p_no_read_during_write)
+  else $error("mbf_ram_tp: read and write of address %0d in one cycle", i_rd_addr);
+`endif
+
 endmodule
