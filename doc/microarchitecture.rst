@@ -24,7 +24,9 @@ them by name. The compounding accumulator is built only with
    * - ``mbf_regs``
      - Registers and tables
      - APB4 slave, control and status, interrupt, both banks of the line,
-       geometry, apodization and filter tables, bank tracking
+       geometry, apodization and filter tables, bank tracking. Its parts are
+       ``mbf_regs_csr`` (control and status registers, counters, events and
+       interrupt) and ``mbf_regs_bank`` (active, pending and in-use banks)
    * - ``mbf_seq``
      - Scan sequencer
      - Trigger intake, line-table walk, configuration checks, firing queue,
@@ -208,7 +210,7 @@ The sequencer raises ``o_trigger_waiting`` while the intake holds a trigger,
 from its count register alone. The register file refuses a write of WALK_POS
 or FRAME_LEN when the flag is high in the write's setup cycle (interface
 specification, case E3), so the refusal rests on registered state. The
-assertion ``a_walk_write_idle`` of ``mbf_regs`` checks that no walk setting
+assertion ``a_walk_write_idle`` of ``mbf_regs_csr`` checks that no walk setting
 is written after a setup cycle with the flag high.
 
 Assertions at the end of ``mbf_seq`` check the intake. It never holds more
