@@ -47,6 +47,14 @@ module mbf_delay_const
   localparam int DOT_LOW_SUM_W = LOW_W + $clog2(2 * TERMS + 1);
   localparam int ORIGIN_LOW_SUM_W = LOW_W + $clog2(TERMS + 1);
   localparam int R0_W = DEPTH_INDEX_W + DEPTH_STEP_W;
+  localparam int STEP_LOW_W = DEPTH_STEP_W / 2;
+  localparam int STEP_HIGH_W = DEPTH_STEP_W - STEP_LOW_W;
+  localparam int R0_PART_W = DEPTH_INDEX_W + STEP_HIGH_W;
+  localparam int STEP_W = DEPTH_STEP_W + 1;
+  localparam int DIR_LOW_W = PIECE_W;
+  localparam int DIR_HIGH_W = DIR_W - DIR_LOW_W;
+  localparam int SCALED_PART_W = STEP_W + DIR_HIGH_W;
+  localparam int SCALED_W = STEP_W + DIR_W;
 
   typedef enum logic [2:0] {
     OP_FOCUS_X = 3'd0,
@@ -67,7 +75,9 @@ module mbf_delay_const
   logic                                    focus_stored_r;
   logic                                    all_stored_r;
 
-  logic        [       R0_W-1:0]           r0_r;
+  logic        [  R0_PART_W-1:0]           r0_low_r;
+  logic        [  R0_PART_W-1:0]           r0_high_r;
+  logic        [       R0_W-1:0]           r0;
   svec_t       [  NUM_BEAMS-1:0]           svec_x_r;
   svec_t       [  NUM_BEAMS-1:0]           svec_z_r;
   pos_t        [  NUM_BEAMS-1:0]           focus_x_r;
@@ -143,19 +153,62 @@ module mbf_delay_const
   end
 
   // --------------------------------------------------------------------------
-  // Start depth and scaled directions
+  // Start depth
   // --------------------------------------------------------------------------
+  // The start depth is read in the first cycle after the start, so only its
+  // two half products come straight from the line entry, and their sum is
+  // formed ahead of the operand registers.
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      r0_r <= R0_W'(i_entry.start_sample) * R0_W'(i_entry.depth_step);
+      r0_low_r <= R0_PART_W'(i_entry.start_sample) * R0_PART_W'(i_entry.depth_step[STEP_LOW_W-1:0]);
+      r0_high_r <= R0_PART_W'(i_entry.start_sample)
+                   * R0_PART_W'(i_entry.depth_step[DEPTH_STEP_W-1:STEP_LOW_W]);
+    end
+  end
+
+  assign r0 = R0_W'(r0_low_r) + (R0_W'(r0_high_r) << STEP_LOW_W);
+
+  // --------------------------------------------------------------------------
+  // Scaled directions
+  // --------------------------------------------------------------------------
+  // The step and the directions are copied at the start, because the line
+  // entry lies at the far end of the block. The scaled directions are ready
+  // three cycles after the start and are first read by the curvature
+  // operations, nine cycles after it.
+  logic signed [       STEP_W-1:0] step_r;
+  dir_t        [    NUM_BEAMS-1:0] sin_r;
+  dir_t        [    NUM_BEAMS-1:0] cos_r;
+  logic signed [SCALED_PART_W-1:0] sin_low_r [NUM_BEAMS];
+  logic signed [SCALED_PART_W-1:0] sin_high_r[NUM_BEAMS];
+  logic signed [SCALED_PART_W-1:0] cos_low_r [NUM_BEAMS];
+  logic signed [SCALED_PART_W-1:0] cos_high_r[NUM_BEAMS];
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      step_r <= $signed({1'b0, i_entry.depth_step});
       for (int b = 0; b < NUM_BEAMS; b++) begin
-        svec_x_r[b] <= svec_t'(($signed(
-            {1'b0, i_entry.depth_step}
-        ) * i_entry.beam[b].direction.sin_v + 40'sd64) >>> 7);
-        svec_z_r[b] <= svec_t'(($signed(
-            {1'b0, i_entry.depth_step}
-        ) * i_entry.beam[b].direction.cos_v + 40'sd64) >>> 7);
+        sin_r[b] <= i_entry.beam[b].direction.sin_v;
+        cos_r[b] <= i_entry.beam[b].direction.cos_v;
       end
+    end
+  end
+
+  // Low piece zero-extended, high piece signed
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      sin_low_r[b]  <= step_r * $signed({1'b0, sin_r[b][DIR_LOW_W-1:0]});
+      sin_high_r[b] <= step_r * $signed(sin_r[b][DIR_W-1:DIR_LOW_W]);
+      cos_low_r[b]  <= step_r * $signed({1'b0, cos_r[b][DIR_LOW_W-1:0]});
+      cos_high_r[b] <= step_r * $signed(cos_r[b][DIR_W-1:DIR_LOW_W]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      svec_x_r[b] <= svec_t'((SCALED_W'(sin_low_r[b]) + (SCALED_W'(sin_high_r[b]) <<< DIR_LOW_W)
+                             + SCALED_W'(64)) >>> 7);
+      svec_z_r[b] <= svec_t'((SCALED_W'(cos_low_r[b]) + (SCALED_W'(cos_high_r[b]) <<< DIR_LOW_W)
+                             + SCALED_W'(64)) >>> 7);
     end
   end
 
@@ -174,13 +227,13 @@ module mbf_delay_const
       OP_FOCUS_X: begin
         a_x = A_W'($signed({i_entry.beam[beam].origin.x, 1'b0}));
         b_x = $signed({1'b0, i_scale});
-        a_z = A_W'($signed({1'b0, r0_r}));
+        a_z = A_W'($signed({1'b0, r0}));
         b_z = B_W'(i_entry.beam[beam].direction.sin_v);
       end
       OP_FOCUS_Z: begin
         a_x = A_W'($signed({i_entry.beam[beam].origin.z, 1'b0}));
         b_x = $signed({1'b0, i_scale});
-        a_z = A_W'($signed({1'b0, r0_r}));
+        a_z = A_W'($signed({1'b0, r0}));
         b_z = B_W'(i_entry.beam[beam].direction.cos_v);
       end
       OP_CURVE: begin
@@ -351,7 +404,7 @@ module mbf_delay_const
         t0[b]    = offset;
         tstep[b] = '0;
       end else begin
-        t0[b]    = (ttx_t'(r0_r) <<< (TTX_FRAC - DEPTH_STEP_W)) + offset;
+        t0[b]    = (ttx_t'(r0) <<< (TTX_FRAC - DEPTH_STEP_W)) + offset;
         tstep[b] = ttx_t'(i_entry.depth_step) <<< (TTX_FRAC - DEPTH_STEP_W);
       end
     end
@@ -400,6 +453,11 @@ module mbf_delay_const
                    |-> !running_r && pipe_valid_r == '0 && !sum_valid_r
                        && o_origin == origin_r && o_t0 == t0 && o_tstep == tstep)
   else $error("mbf_delay_const: ready before its copies");
+
+  a_scaled_before_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_start |=> (kind != OP_CURVE && kind != OP_TX_STEP) [* 2])
+  else $error("mbf_delay_const: scaled directions read before they are formed");
 
   a_focus_before_all :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |-> o_focus_ready)
