@@ -6,8 +6,8 @@
 # Arguments
 # ----------------------------------------------------------------------------
 # Names and values: netlist, top, sdc, lef, libs (a list), threads, out (a
-# folder) and crossings (a list of name, start cells and end cells, the cells
-# as patterns of the flat netlist)
+# folder) and crossings (a list of name, starts and ends, each a pattern of
+# cells of the flat netlist or, where no cell matches, of its ports)
 if {[llength $argv] % 2 != 0} {
   error "crossings.tcl takes pairs of name and value, got: $argv"
 }
@@ -47,12 +47,20 @@ proc read_lines {path} {
 # The latest path of each crossing in full, and one line with its start, end,
 # the delay of its first cell (clock to output of the launching register,
 # with its net), its arrival, required time and slack
+proc crossing_objects {pattern} {
+  set objects [get_cells -quiet $pattern]
+  if {[llength $objects] == 0} {
+    set objects [get_ports -quiet $pattern]
+  }
+  return $objects
+}
+
 set summary [open $out/crossings.txt w]
 foreach {name from to} [dict get $option crossings] {
-  set start_cells [get_cells $from]
-  set end_cells [get_cells $to]
+  set start_cells [crossing_objects $from]
+  set end_cells [crossing_objects $to]
   if {[llength $start_cells] == 0 || [llength $end_cells] == 0} {
-    error "crossing $name: no cell matches '$from' or '$to'"
+    error "crossing $name: no cell or port matches '$from' or '$to'"
   }
   set path_file $out/$name.rpt
   report_checks -from $start_cells -to $end_cells -format full -path_count 5 -digits 3 > $path_file
