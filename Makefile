@@ -260,13 +260,20 @@ synth-unit:
 
 # Latest path of each crossing between units that has budgets of its own, in
 # the whole-block netlist of make synth (CROSSINGS_NETLIST names another).
-# Each crossing is a name, its start cells and its end cells.
+# Each crossing is a name, its starts and its ends, as cells or, where no
+# cell matches, as ports.
 CROSSINGS_NETLIST ?= $(SYNTH_DIR)/$(TOP)/$(TOP).v
 CROSSINGS_DIR      = $(SYNTH_DIR)/crossings
 CROSSINGS          = word   u_regs.u_ram.o_seq_lt_rdata*                   u_seq.*                 \
                      alloc  {u_regs.u_ram.o_seq_lt_rdata* u_seq.*}         u_lctx.*                 \
                      swap   {u_regs.u_ram.o_seq_lt_rdata* u_seq.*}         {u_regs.active_r* u_regs.pending_r* u_regs.events_r*} \
-                     sample u_dbuf.out_sample_r*                           u_rot.*
+                     sample u_dbuf.out_sample_r*                           u_rot.*                  \
+                     trigger u_seq.*intake_count_r*                        {u_regs.*pready_r* u_regs.*pslverr_r* u_regs.*commit_r* u_regs.*local_read_r*} \
+                     adc    i_adc_valid                                    u_seq.*                  \
+                     event  u_delay.o_setup_event*                         u_lctx.*                 \
+                     active {u_apod.*current_r* u_apod.*next_r* u_apod.*shadow0_r* u_apod.*shadow1_r*} u_dbuf.* \
+                     ready  {u_dbuf.token_r* u_dbuf.match_r* u_dbuf.g_channel*.u_chan.ready_r*} {u_apod.* u_delay.* u_rot.*} \
+                     apod_ready u_apod.ready_r*                            {u_dbuf.* u_delay.* u_rot.*}
 
 synth-crossings:
 	@$(call SYNTH_CROSSINGS,$(CROSSINGS_NETLIST),$(CROSSINGS_DIR),$(CROSSINGS))

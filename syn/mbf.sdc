@@ -42,8 +42,11 @@ set unit_cycle [expr {$clock_period - $clock_margin}]
 # ideal edge of clk, because clk_unit carries the slow corner's tree, and at
 # the fast corner it would ask for hold buffers that the output's setup budget
 # cannot pay for.
+set unit_budget_count 0
+
 proc set_unit_budget {direction max_delay ports} {
-  global input_min
+  global input_min unit_budget_count
+  incr unit_budget_count
   if {$direction eq "input"} {
     unset_input_delay -clock clk $ports
     set_input_delay -clock clk_unit -max $max_delay $ports
@@ -110,6 +113,85 @@ if {$rot_sample} {
   set_unit_budget input $sample_in [get_ports i_sample*]
 }
 
+# Trigger waiting, from the intake count register of mbf_seq through a compare
+# into the write check of mbf_regs. Both stage times were read from the units
+# synthesized alone (make synth-crossings on each unit netlist), 1.169 and
+# 1.465 ns, and the cycle is shared in proportion to them.
+set trigger_in    6.80
+set trigger_out   [expr {$unit_cycle - $trigger_in}]
+
+if {[llength [get_ports -quiet o_trigger_waiting]] > 0} {
+  # write check and transfer registers of mbf_regs
+  set_unit_budget output $trigger_out [get_ports o_trigger_waiting]
+}
+if {[llength [get_ports -quiet i_trigger_waiting]] > 0} {
+  # compare on the intake count register of mbf_seq
+  set_unit_budget input $trigger_in [get_ports i_trigger_waiting]
+}
+
+# ADC valid, from the block's input port through the top's buffer tree into
+# the sequencer. The port keeps 5.0 ns at the top. In the whole-block netlist
+# the latest path reaches u_seq.head_r with 8.167 ns in all (setup included),
+# of which the sequencer alone needs 2.169 ns, so the 5.998 ns before its
+# port and its own stage share the cycle in proportion. mbf_cond, the other
+# load of the port, keeps the top-level budget.
+set adc_valid_in  11.25
+
+if {[llength [get_ports -quiet i_adc_valid]] > 0 && [llength [get_ports -quiet o_trigger_waiting]] > 0} {
+  # top-level input delay and the block's buffer tree
+  set_unit_budget input $adc_valid_in [get_ports i_adc_valid]
+}
+
+# Setup event, from a register of mbf_delay into the event merge of mbf_lctx.
+# mbf_lctx keeps the top-level budget of 5.0 ns on its event inputs, which it
+# shares with three other units, so the delay engine's register has those
+# 5.0 ns and mbf_lctx the rest of the cycle.
+set setup_event_out [expr {$unit_cycle - $input_max}]
+
+if {[llength [get_ports -quiet o_setup_event*]] > 0} {
+  # event merge of mbf_lctx, which assumes 5.0 ns at its input
+  set_unit_budget output $setup_event_out [get_ports o_setup_event*]
+}
+
+# Front activity, through three units: F0 from a register of mbf_delay, which
+# arrives at mbf_apod at its top-level budget of 5.0 ns, the gate of
+# mbf_apod to o_active, and the pairs in need of mbf_dbuf into its check
+# registers. The two unit stages alone are 2.889 ns (i_front_valid to
+# o_active) and 3.239 ns (i_active to check_cause_r, setup included), and the
+# 4.197 ns left after the 5.0 ns would be shared in proportion. The layout
+# estimate of mbf_apod alone needs 5.108 ns for its stage, so its share is
+# raised to that with 0.1 ns of room and mbf_dbuf keeps 5.117 ns. The
+# registers of mbf_apod reach o_active within 2.224 ns, well inside its share.
+set active_apod   5.208
+set active_in     [expr {$input_max + $active_apod}]
+set active_out    [expr {$unit_cycle - $active_in}]
+set apod_front    [expr {[llength [get_ports -quiet o_active_ahead*]] > 0}]
+set dbuf_front    [expr {[llength [get_ports -quiet i_active_ahead*]] > 0}]
+
+if {$apod_front} {
+  # pairs in need and the check registers of mbf_dbuf
+  set_unit_budget output $active_out [get_ports {o_active[*]}]
+}
+if {$dbuf_front} {
+  # F0 at 5.0 ns and the gate of mbf_apod
+  set_unit_budget input $active_in [get_ports {i_active[*]}]
+}
+
+# Front readiness, from registers of mbf_apod and mbf_dbuf through the AND of
+# mbf_top into i_advance of the four front units. The receiving units keep
+# the top-level budget of 5.0 ns on i_advance, so both readiness outputs and
+# the AND must fit in those 5.0 ns. In the whole-block netlist the AND and the
+# inverters that drive the kept enable copies take 0.622 ns after the OR of
+# mbf_dbuf (0.552 ns after ready_r of mbf_apod), which gets 0.1 ns of room.
+# mbf_dbuf alone needs 1.630 ns from its channel readiness to o_ready.
+set ready_and     0.72
+set ready_out     [expr {$unit_cycle - $input_max + $ready_and}]
+
+if {$apod_front || $dbuf_front} {
+  # AND of mbf_top, then the i_advance budget of the front units
+  set_unit_budget output $ready_out [get_ports o_ready]
+}
+
 # ----------------------------------------------------------------------------
 # Clock tree of a unit laid out alone
 # ----------------------------------------------------------------------------
@@ -138,7 +220,7 @@ if {[llength [info commands ord::get_db_block]] > 0} {
     set unit_latency [dict get $unit_tree_latency $unit_design]
     set_clock_latency $unit_latency [get_clocks clk]
     set_clock_latency -source $unit_latency [get_clocks clk_unit]
-  } elseif {$dbuf_sample || $rot_sample || [llength [get_ports -quiet {o_seq_lt_rdata* i_seq_lt_rdata* o_alloc i_alloc o_swap_apply* i_swap_apply*}]] > 0} {
+  } elseif {$unit_budget_count > 0} {
     error "mbf.sdc: no clock tree latency for $unit_design, which has budgets on clk_unit"
   }
 }
