@@ -218,10 +218,11 @@ takes entry i. An index above 15 is never reduced modulo 16. It is clamped to
 (section 3.4) this is a window error.
 
 A clamped pair does not hold the front, so it can read entry 15 + step before
-that entry is loaded (15 + step >= F). The entry can then still hold a sample
-of the previous line. Such a read carries neither the lost flag nor the
-overrange flag, and its sample is undefined. Once the entry is loaded, the
-clamped read carries the flags of the sample at base + 15.
+that entry is loaded (15 + step >= F), while the entry may still hold a sample
+of the previous line. The sample of a clamped pair is therefore undefined. Its
+lost and overrange flags are never reported, whether the entry is loaded or
+not. A needed clamped pair raises DROP_WINDOW and nothing else (sections 3.6.1
+and 3.6.2).
 
 The selected samples of all pairs are registered into ``o_sample`` on
 ``i_advance`` (F1). For a tap line, ``o_tap_samples[t]`` is the selection of
@@ -276,22 +277,28 @@ beat the first row that applies wins.
 ===============  =============================================================
 Cause            Condition on the beat
 ===============  =============================================================
-DROP_OVERRUN     a needed pair selects a sample with the lost flag
+DROP_OVERRUN     a needed pair with i <= 15 selects a sample with the lost
+                 flag
 DROP_WINDOW      a needed pair has i > 15
 DROP_ADC         the beat is the line's last and ``i_line_gaps`` differs from
                  ``i_gap_count`` in that cycle
 ===============  =============================================================
 
+A needed pair with i > 15 counts only for DROP_WINDOW. Its selected sample
+never raises DROP_OVERRUN, even when that sample has the lost flag. Every
+other needed pair of the beat is checked as usual, so DROP_OVERRUN of another
+pair still wins over DROP_WINDOW on the same beat.
+
 The cause of the line is the cause of its first beat that raises one. The
-datapath continues in every case.
+datapath continues in every case, with the clamped sample on a window error.
 
 3.6.2 Overrange count
 ~~~~~~~~~~~~~~~~~~~~~
 
-The overrange count of a line is the number of needed pairs, summed over the
-line's beats, whose selected sample has the overrange flag set. A window-error
-pair counts its clamped sample on every beat at which that sample is loaded
-(section 3.3). The count saturates at 65,535.
+The overrange count of a line is the number of needed pairs with i <= 15,
+summed over the line's beats, whose selected sample has the overrange flag
+set. A window-error pair never adds to the count, whether its clamped entry is
+loaded or not. The count saturates at 65,535.
 
 3.6.3 Event
 ~~~~~~~~~~~

@@ -1362,12 +1362,14 @@ the one that section 8.1 gives.
    * - aperture_start above 128, so the aperture passes element 191
      - 3 CONFIG
      - Line dropped at setup, descriptor of a drop token (section 6.3)
-   * - Sample of a weighted pair overwritten in the ring (section 4.5)
+   * - Sample of a weighted pair within its window overwritten in the ring
+       (section 4.5)
      - 4 OVERRUN
      - Line dropped
    * - Weighted pair's pointer more than 15 samples above its window base
      - 5 WINDOW
-     - Line dropped, the index is clamped and never wraps
+     - Line dropped, the index is clamped and never wraps. The clamped
+       sample is undefined and raises no OVERRUN and no overrange count
    * - Weighted pair's delay fraction outside the applied range of -1 to
        63/32 sample, so its delay is below its pointer by more than one
        sample or above it by two samples or more
@@ -1394,7 +1396,7 @@ the one that section 8.1 gives.
    * - Trigger earlier than the firing-interval rule
      - none
      - Status bit and line flag, firing accepted
-   * - Overrange sample on a weighted pair
+   * - Overrange sample on a weighted pair within its window
      - none
      - Flag and count in the descriptor, line kept
    * - Saturation in the filter or the accumulator
@@ -1406,6 +1408,12 @@ and section 6.5 the outcome of triggers that meet a full firing queue.
 
 A pair with zero weight in both the current and the next aperture zone never
 raises OVERRUN, WINDOW or DELAY. Its index is clamped.
+
+A weighted pair whose pointer lies more than 15 samples above its window base
+raises WINDOW and nothing else. The lost and overrange flags of its clamped
+sample are never reported, whether or not that sample has reached the window,
+so the pair never raises OVERRUN and never adds to the overrange count. The
+other weighted pairs of the same output sample are checked as usual.
 
 8.1 Order of drop causes
 ------------------------
@@ -1435,8 +1443,9 @@ The order that follows from these points is listed below.
    order in time of the samples or the ADC gap that raise them, because the
    delay buffer reports only after the line's last beat.
 #. Among the delay buffer's causes, the cause of the first beat that raises
-   one wins. On one beat OVERRUN wins over WINDOW. ADC is raised at the last
-   beat only, so it stands only when no beat raised OVERRUN or WINDOW.
+   one wins. On one beat OVERRUN of a pair within its window wins over
+   WINDOW. ADC is raised at the last beat only, so it stands only when no
+   beat raised OVERRUN or WINDOW.
 #. A cause reported upstream wins over the DMA's OVERFLOW or AXI unless the
    DMA drops the line first. A word leaves the DMA's packer exactly 50 cycles
    after the front takes the last sample it depends on (46 in a build without

@@ -393,14 +393,15 @@ that an overrun, window error or ADC drop follow are listed below.
 ==============  ==============================================================
 Cause           Rule
 ==============  ==============================================================
-DROP_OVERRUN    A needed sample was read after the ring had moved more than
-                2,048 samples past its word, or lies before the first word
-                written after a reset. Never with a lag of 2,040 samples or
-                less at the beat, when no reset came in between.
+DROP_OVERRUN    A needed pair within its window read its sample after the
+                ring had moved more than 2,048 samples past its word, or that
+                sample lies before the first word written after a reset.
+                Never with a lag of 2,040 samples or less at the beat, when
+                no reset came in between.
 DROP_WINDOW     A needed pair's pointer is more than 15 above the channel's
                 window base. The sample is taken at base + 15, never wrapped.
-                Until that sample is loaded, the pair raises no OVERRUN and
-                adds nothing to the overrange count.
+                The pair raises no OVERRUN and adds nothing to the overrange
+                count, whether that sample is loaded or not.
 DROP_ADC        ``i_gap_count`` at the line's last beat differs from
                 ``i_line_gaps``.
 ==============  ==============================================================
