@@ -473,7 +473,8 @@ module mbf_dbuf
       for (int b = 0; b < NUM_BEAMS; b++) begin
         overrun_any |= need[c][b] && lost[c][b];
         window_any |= need[c][b] && window_error[c][b];
-        overrange_pairs[c*NUM_BEAMS+b] = need[c][b] && selected[c][b].overrange;
+        overrange_pairs[c*NUM_BEAMS+b] = need[c][b] && !window_error[c][b]
+                                      && selected[c][b].overrange;
       end
     end
   end
@@ -702,6 +703,15 @@ module mbf_dbuf
 
   a_line_advance_matched :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance && front_line |-> line_match);
+
+  // A clamped pair adds no lost or overrange flag to its beat
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_clamp_check
+    for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_beam
+      a_clamp_no_flags :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          window_error[c][b] |-> !lost[c][b] && !overrange_pairs[c*NUM_BEAMS+b]);
+    end
+  end
 
   a_outputs_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(out_valid_r && out_tap_valid_r));

@@ -306,29 +306,30 @@ module mbf_dbuf_chan
   //
   // A clamped pair does not hold the front and can read entry 15 or 16 before
   // the new line loads it, while the entry still holds a sample of the previous
-  // line. The flags of these two entries are cleared until they are loaded. The
-  // gate uses registered terms only, to keep it off the path of the late step.
+  // line. The overrange bits of these two entries read as clear until they are
+  // loaded, so a stale sample never leaves with its old flag. The gate uses
+  // registered terms only, to keep it off the path of the late step.
   always_comb begin
     view = '0;
     for (int i = 0; i < VIEW_SAMPLES; i++) begin
       view[i] = buffer_r[i];
       if ((i >= WINDOW_SAMPLES - 1) && (fill_r <= FILL_W'(i))) begin
-        view[i].lost             = 1'b0;
         view[i].sample.overrange = 1'b0;
       end
     end
   end
 
   for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_beam
-    logic   [VIEW_W-1:0] view_index;
-    entry_t              entry;
+    logic [VIEW_W-1:0] view_index;
 
     assign o_window_error[b] = distance[b] >= (ptr_t'(WINDOW_SAMPLES) + ptr_t'(step));
     assign view_index = o_window_error[b] ? VIEW_W'(WINDOW_SAMPLES - 1) + VIEW_W'(step)
                                           : distance[b][VIEW_W-1:0];
-    assign entry = view[view_index];
-    assign o_sample[b] = entry.sample;
-    assign o_lost[b] = entry.lost;
+    assign o_sample[b] = view[view_index].sample;
+
+    // A clamped pair never reports its lost flag, loaded or not. The flag is
+    // taken by the unclamped index, so the window compare only gates it.
+    assign o_lost[b] = !o_window_error[b] && view[distance[b][VIEW_W-1:0]].lost;
   end
 
   // ==========================================================================
@@ -511,10 +512,10 @@ module mbf_dbuf_chan
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_shift_enable && i_need[b] && !o_window_error[b] |-> distance[b] < ptr_t'(fill_r));
 
-    a_clamp_flags_loaded :
+    // The sample's overrange bit is never stale before its entry is loaded
+    a_clamp_overrange_loaded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_window_error[b] && (o_lost[b] || o_sample[b].overrange)
-        |-> g_beam[b].view_index < fill_r);
+        o_window_error[b] && o_sample[b].overrange |-> g_beam[b].view_index < fill_r);
   end
 
   ptr_t base_last_r;

@@ -18,6 +18,7 @@ module tb_dbuf;
   localparam int SWITCH_UNLOADED = 10;
   localparam int LOST_MARGIN = 40;
   localparam int SAFE_MARGIN = 8;
+  localparam int EVENT_DELAY = 4;
 
   localparam int KIND_BEAM = 0;
   localparam int KIND_TAP = 1;
@@ -490,21 +491,17 @@ module tb_dbuf;
   // ==========================================================================
   // Expected outputs and events
   // ==========================================================================
-  // A clamped pair does not hold the front, so the testbench cannot tell
-  // whether its entry was loaded before the settle time. Such a read may or
-  // may not carry its sample's overrange flag, and open counts those flags.
   typedef struct {
     line_tag_t   tag;
     drop_cause_e cause;
     int          count;
-    int          open;
+    int          due;
     bit          check_count;
   } event_t;
 
   event_t       event_queue      [               $];
   drop_cause_e  line_cause;
   int           line_count;
-  int           line_open;
   bit           line_ambiguous;
 
   bit           expect_valid;
@@ -525,7 +522,6 @@ module tb_dbuf;
   initial begin
     line_cause       = DROP_NONE;
     line_count       = 0;
-    line_open        = 0;
     line_ambiguous   = 1'b0;
     expect_valid     = 1'b0;
     expect_tap_valid = 1'b0;
@@ -630,7 +626,6 @@ module tb_dbuf;
     if (front_marker.start) begin
       line_cause     = DROP_NONE;
       line_count     = 0;
-      line_open      = 0;
       line_ambiguous = 1'b0;
       if (switch_cost > switch_worst) switch_worst = switch_cost;
       if (next_preloaded && (switch_cost > mode_worst[0])) mode_worst[0] = switch_cost;
@@ -656,37 +651,42 @@ module tb_dbuf;
         timestamp_t   sample_index;
         ring_sample_t sample;
         bit           need;
+        bit           clamped;
         bit           known;
-        index = int'(ptr[c][b]) - int'(low);
-        need  = needed(c, b);
-        if (index > WINDOW_SAMPLES - 1) begin
+        int           lag;
+        index   = int'(ptr[c][b]) - int'(low);
+        need    = needed(c, b);
+        clamped = (index > WINDOW_SAMPLES - 1);
+        if (clamped) begin
           if (need) window_beat = 1'b1;
           index = WINDOW_SAMPLES - 1;
         end
         sample_index = line_ts + timestamp_t'(low) + timestamp_t'(index);
         sample       = sample_of(c, sample_index);
+        lag          = int'(adc_count - sample_index);
         expect_sample[c][b] <= sample;
-        known = need && (int'(ptr[c][b]) - int'(low) < WINDOW_SAMPLES);
+        known = need && !clamped;
         if (settled(
                 sample_index, SETTLE
             ) && !before_reset(
                 sample_index
-            ) && (cycle - present_cycle >= SETTLE)) begin
+            ) && (cycle - present_cycle >= SETTLE) && (lag <= RING_DEPTH - SAFE_MARGIN)) begin
           known = 1'b1;
         end
         expect_known[c][b] <= known;
-        if (need) begin
-          int lag;
-          if (sample_index >= adc_count) begin
-            fail($sformatf(
-                 "tag %0d channel %0d beam %0d advanced before sample %0d arrived",
-                 current.tag,
-                 c,
-                 b,
-                 sample_index
-                 ));
-          end
-          lag = int'(adc_count - sample_index);
+
+        if (need && (sample_index >= adc_count)) begin
+          fail($sformatf(
+               "tag %0d channel %0d beam %0d advanced before sample %0d arrived",
+               current.tag,
+               c,
+               b,
+               sample_index
+               ));
+        end
+
+        // A clamped pair reports no flag of its own sample
+        if (need && !clamped) begin
           if (current.expect_overrun && front_marker.start
               && ((lag > RING_DEPTH + LOST_MARGIN) || before_reset(
                   sample_index
@@ -698,8 +698,7 @@ module tb_dbuf;
               ))) begin
             line_ambiguous = 1'b1;
           end
-          if (sample.overrange && known) line_count++;
-          if (sample.overrange && !known) line_open++;
+          if (sample.overrange) line_count++;
         end
       end
     end
@@ -740,7 +739,7 @@ module tb_dbuf;
       expected.tag         = current.tag;
       expected.cause       = line_cause;
       expected.count       = line_count;
-      expected.open        = line_open;
+      expected.due         = cycle + EVENT_DELAY;
       expected.check_count = !current.expect_overrun;
       if ((line_cause != DROP_NONE) || (line_count != 0)) begin
         event_queue.push_back(expected);
@@ -784,26 +783,26 @@ module tb_dbuf;
              ));
       end else begin
         event_t expected;
-        int     low;
-        int     high;
+        int     count;
         bit     count_bad;
         expected  = event_queue.pop_front();
-        low       = (expected.count > 65535) ? 65535 : expected.count;
-        high      = (expected.count + expected.open > 65535) ? 65535 : expected.count + expected.open;
-        count_bad = (int'(line_event.overrange_count) < low)
-                 || (int'(line_event.overrange_count) > high)
+        count     = (expected.count > 65535) ? 65535 : expected.count;
+        count_bad = (int'(line_event.overrange_count) != count)
                  || (line_event.flags.overrange !== (line_event.overrange_count != 0));
+        if (cycle != expected.due) begin
+          fail($sformatf("event tag %0d at cycle %0d, expected at %0d", line_event.tag, cycle,
+                         expected.due));
+        end
         if (line_event.tag !== expected.tag || line_event.cause !== expected.cause
             || (expected.check_count && count_bad)) begin
           fail($sformatf(
-               "event tag %0d cause %s count %0d, expected tag %0d cause %s count %0d to %0d",
+               "event tag %0d cause %s count %0d, expected tag %0d cause %s count %0d",
                line_event.tag,
                line_event.cause.name(),
                line_event.overrange_count,
                expected.tag,
                expected.cause.name(),
-               low,
-               high
+               count
                ));
         end
       end
