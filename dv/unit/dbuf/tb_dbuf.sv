@@ -222,6 +222,8 @@ module tb_dbuf;
     bit                                         drift_needed;
     int                                         drift_start;
     int                                         far_channel;
+    int                                         low_channel;
+    int                                         low_depth;
     bit                                         expect_overrun;
     logic [GAP_COUNT_W-1:0]                     gaps;
     logic [NUM_TAP_CHANNELS-1:0][CHANNEL_W-1:0] taps;
@@ -251,6 +253,8 @@ module tb_dbuf;
     line.drift_needed   = 1'b0;
     line.drift_start    = 0;
     line.far_channel    = -1;
+    line.low_channel    = -1;
+    line.low_depth      = 0;
     line.expect_overrun = 1'b0;
     line.gaps           = gap_count;
     line.seed           = int'($urandom);
@@ -292,7 +296,8 @@ module tb_dbuf;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       int channel_start;
       int zero_beam;
-      channel_start = line.start + int'(mix(seed, c) % 48);
+      channel_start = line.start + int'(mix(seed, c) % 48)
+                    - ((c == line.low_channel) ? line.low_depth : 0);
       zero_beam     = int'(mix(seed, 1000 + c) % NUM_BEAMS);
       for (int b = 0; b < NUM_BEAMS; b++) begin
         int offset;
@@ -366,7 +371,7 @@ module tb_dbuf;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int b = 0; b < NUM_BEAMS; b++) begin
         active[c][b] = ($urandom_range(99) < 70);
-        if (c == line.far_channel) begin
+        if ((c == line.far_channel) || (c == line.low_channel)) begin
           active[c][b] = 1'b0;
         end
         if ((c == line.drift_channel) && (b == line.drift_beam)) begin
@@ -402,7 +407,7 @@ module tb_dbuf;
         if (current.kind == KIND_TAP) begin
           move = 1'b1;
         end else if ((c == current.drift_channel) && (b == current.drift_beam)
-                     && (beat_index < current.length / 2)) begin
+                     && ((beat_index < current.length / 2) || (c == current.low_channel))) begin
           move = (int'(ptr[c][b]) - int'(low) < 24);
         end else begin
           move = ($urandom_range(99) < current.rate) && (int'(ptr[c][b]) + 1 - int'(low) <= 15);
@@ -532,6 +537,31 @@ module tb_dbuf;
     tap_beats        = 0;
     resets           = 0;
     reset_floor      = '0;
+  end
+
+  // The load state and flags of the entry that each pair reads are taken from
+  // inside the buffer, because a clamped pair does not hold the front and the
+  // testbench cannot tell when that entry is loaded.
+  logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] entry_loaded;
+  logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] entry_lost;
+  logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] entry_overrange;
+  int                                     clamp_lost      [2];
+  int                                     clamp_overrange [2];
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_probe
+    for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_beam
+      assign entry_loaded[c][b] = u_dut.g_channel[c].u_chan.g_beam[b].view_index
+                               < u_dut.g_channel[c].u_chan.fill_r;
+      assign entry_lost[c][b] =
+          u_dut.g_channel[c].u_chan.buffer_r[u_dut.g_channel[c].u_chan.g_beam[b].view_index].lost;
+      assign entry_overrange[c][b] = u_dut.g_channel[c].u_chan.buffer_r[
+          u_dut.g_channel[c].u_chan.g_beam[b].view_index].sample.overrange;
+    end
+  end
+
+  initial begin
+    clamp_lost      = '{default: 0};
+    clamp_overrange = '{default: 0};
   end
 
   function automatic bit needed(int c, int b);
@@ -683,6 +713,12 @@ module tb_dbuf;
                b,
                sample_index
                ));
+        end
+
+        // Clamped reads of flagged entries, before and after the load
+        if (need && clamped) begin
+          if (entry_lost[c][b]) clamp_lost[entry_loaded[c][b]]++;
+          if (entry_overrange[c][b]) clamp_overrange[entry_loaded[c][b]]++;
         end
 
         // A clamped pair reports no flag of its own sample
@@ -925,6 +961,65 @@ module tb_dbuf;
     end
   endtask
 
+  // A clamped pair whose entry holds a lost sample, then one whose entry holds
+  // an overrange sample. Each pair of lines runs once straight behind the line
+  // before it, so the first beats read the entry before it is loaded, and once
+  // after an idle front, so every beat reads it loaded.
+  task automatic run_clamp_flags();
+    line_t line;
+    clamp_lost      = '{default: 0};
+    clamp_overrange = '{default: 0};
+    for (int n = 0; n < 4; n++) begin
+      while (int'(adc_count - flag_to) < 3000) @(posedge clk);
+
+      // Lost samples: the clamped channel lies far behind the other channels
+      line                = new_line(KIND_BEAM);
+      line.ts_offset      = -2900;
+      line.length         = 64;
+      line.idle           = n[0] ? 2 * SETTLE : 0;
+      line.expect_overrun = 1'b1;
+      line_queue.push_back(line);
+      line             = clamp_line();
+      line.start       = 600;
+      line.low_channel = line.drift_channel;
+      line.low_depth   = 550;
+      line.ts_offset   = -2300;
+      line_queue.push_back(line);
+      wait_idle();
+      if (line_cause != DROP_WINDOW) begin
+        fail($sformatf("tag %0d: clamp line modelled as %s", line.tag, line_cause.name()));
+      end
+
+      // Overrange samples: both lines read inside the flagged range
+      flag_from = adc_count + 50;
+      flag_to   = flag_from + 1500;
+      while (int'(adc_count - flag_to) < 100) @(posedge clk);
+      line               = new_line(KIND_BEAM);
+      line.length        = 64;
+      line.idle          = n[0] ? 2 * SETTLE : 0;
+      line.ts            = flag_from + 200 - timestamp_t'(line.start);
+      line.ts_set        = 1'b1;
+      line.trigger_cycle = cycle;
+      line_queue.push_back(line);
+      line               = clamp_line();
+      line.ts            = flag_from + 600 - timestamp_t'(line.start);
+      line.ts_set        = 1'b1;
+      line.trigger_cycle = cycle;
+      line_queue.push_back(line);
+      wait_idle();
+      if (line_cause != DROP_WINDOW) begin
+        fail($sformatf("tag %0d: clamp line modelled as %s", line.tag, line_cause.name()));
+      end
+    end
+
+    $display("CLAMP lost reads %0d unloaded %0d loaded, overrange reads %0d unloaded %0d loaded",
+             clamp_lost[0], clamp_lost[1], clamp_overrange[0], clamp_overrange[1]);
+    if ((clamp_lost[0] == 0) || (clamp_lost[1] == 0) || (clamp_overrange[0] == 0)
+        || (clamp_overrange[1] == 0)) begin
+      fail("a clamped read of a flagged entry was never reached");
+    end
+  endtask
+
   task automatic run_adc();
     line_t line;
     for (int n = 0; n < 6; n++) begin
@@ -1054,6 +1149,7 @@ module tb_dbuf;
     if (scenario == "all" || scenario == "edge") run_edge();
     if (scenario == "all" || scenario == "reset") run_reset();
     if (scenario == "all" || scenario == "clamp") run_clamp();
+    if (scenario == "all" || scenario == "clamp_flags") run_clamp_flags();
 
     repeat (20) @(posedge clk);
     if (event_queue.size() != 0) begin
