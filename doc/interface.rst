@@ -1368,8 +1368,7 @@ the one that section 8.1 gives.
      - Line dropped
    * - Weighted pair's pointer more than 15 samples above its window base
      - 5 WINDOW
-     - Line dropped, the index is clamped and never wraps. The clamped
-       sample is undefined and raises no OVERRUN and no overrange count
+     - Line dropped, the index is clamped and never wraps
    * - Weighted pair's delay fraction outside the applied range of -1 to
        63/32 sample, so its delay is below its pointer by more than one
        sample or above it by two samples or more
@@ -1410,10 +1409,11 @@ A pair with zero weight in both the current and the next aperture zone never
 raises OVERRUN, WINDOW or DELAY. Its index is clamped.
 
 A weighted pair whose pointer lies more than 15 samples above its window base
-raises WINDOW and nothing else. The lost and overrange flags of its clamped
-sample are never reported, whether or not that sample has reached the window,
-so the pair never raises OVERRUN and never adds to the overrange count. The
-other weighted pairs of the same output sample are checked as usual.
+raises WINDOW and nothing else. Its clamped sample is undefined, and the lost
+and overrange flags of that sample are never reported, whether or not it has
+reached the window. The pair therefore never raises OVERRUN and never adds to
+the overrange count. The other weighted pairs of the same output sample are
+checked as usual.
 
 8.1 Order of drop causes
 ------------------------
