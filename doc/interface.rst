@@ -104,9 +104,9 @@ All ports are synchronous to ``i_clk``. The table below lists them.
 
 The block has a single clock domain, so a reset of the block is a reset of
 the clock domain. The reset is synchronous and active low. ``i_rst_n`` is
-sampled by one register at the input of the block, and every unit takes its
-reset from that register. Reset therefore acts one edge after the edge that
-samples the port.
+sampled by registers at the input of the block, one for every unit and one
+for each handshake output listed below, and nothing else takes the port.
+Reset therefore acts one edge after the edge that samples the port.
 
 In the table below, edge A is the first rising edge of ``i_clk`` at which
 ``i_rst_n`` is sampled low, and edge B is the first later edge at which it is
@@ -116,35 +116,41 @@ reset (B = A + 1).
 =============  ==============================================================
 Edges          Block
 =============  ==============================================================
-A              Normal operation. The state it builds is cleared at the next
-               edge.
+A              Normal operation inside the block, with the handshake outputs
+               held low. The state it builds is cleared at the next edge.
 A + 1 to B     Every register takes its reset value. ADC samples and
                triggers are ignored, and no transfer is accepted.
 B + 1 onwards  Normal operation, from the reset values.
 =============  ==============================================================
 
-The outputs come from registers, so they follow the same edges. In every
-cycle that starts at one of the edges A + 1 to B:
+The handshake outputs are gated by their own copies of the input reset
+register, so they are low in every cycle that starts at one of the edges A to
+B:
 
-* ``o_pready`` and ``o_pslverr`` are low, so no APB transfer completes.
+* ``o_pready`` and ``o_pslverr`` are low, so no APB transfer completes, and
+  ``o_prdata`` is zero.
 * ``o_awvalid``, ``o_wvalid`` and ``o_bready`` are low, so no AXI transfer
   takes place.
 * ``o_irq`` is low.
 
-In the cycle that starts at edge A the outputs still hold the values of normal
-operation, so an APB or AXI transfer can complete at edge A + 1. The block does
-not act on it, because its registers take their reset values at that edge.
-An APB register write that completes there is lost. A table word that an APB
-write in flight at edge A + 1 addresses holds either its old or its new value.
-A burst in flight at edge A + 1 is abandoned, and the memory behind it is left
-as the slave has written it.
+No APB or AXI transfer therefore completes at any of the edges A + 1 to
+B + 1. Every other output comes from a register of its unit and holds the
+value of normal operation in the cycle that starts at edge A. From edge A + 1
+to edge B it holds its reset value.
+
+A register write whose access phase spans edge A + 1 does not complete and is
+lost. A table word that an APB write in flight at edge A + 1 addresses holds
+either its old or its new value. The AXI valids fall at edge A without a
+handshake, so a burst in flight at edge A is abandoned, and the memory behind
+it is left as the slave has written it.
 
 The ports take up traffic again as follows:
 
 * An APB access whose setup phase is in the cycle that starts at edge B (the
   setup phase is sampled at edge B + 1) is served normally, with the access
-  timing of section 5.2.1. The master must not present a setup phase that is
-  sampled at edges A + 1 to B.
+  timing of section 5.2.1. The master must not present a setup or access
+  phase that is sampled at edges A + 1 to B, so an access that did not
+  complete before edge A + 1 must be ended by the master's own reset.
 * ADC samples and triggers are taken from edge B + 1 on. A valid sample
   taken at edge B + 1 has the index 0.
 * ``o_bready`` rises at edge B + 1. A burst can be issued once the block has
@@ -159,9 +165,10 @@ system must not let one arrive that late.
 
 Reset returns every register to the reset value in section 5.3, empties the
 firing queue, the line contexts, the output FIFO and the compounding
-accumulator, marks bank 0 of every table active, and clears the sample counter.
-Table contents (both banks of the line, geometry, apodization and filter
-tables) are RAM and flop arrays that reset does not clear.
+accumulator, marks bank 0 of every table active, clears the sample counter
+and returns descriptor numbering to 0 (section 7.1.2). Table contents (both
+banks of the line, geometry, apodization and filter tables) are RAM and flop
+arrays that reset does not clear.
 
 4. Operation
 ============
@@ -391,8 +398,8 @@ Neither register access nor the sequencer delays a line setup. The assertions
 ``a_geo_precedence`` and ``a_walk_write_held`` of ``mbf_regs_ram`` check
 these rules in every simulation.
 
-No transfer is accepted while the block is in reset (section 3). PREADY
-and PSLVERR are low in every cycle that starts at the edges A + 1 to B, and
+No transfer is accepted while the block is in reset (section 3). PREADY,
+PSLVERR and PRDATA are low in every cycle that starts at the edges A to B, and
 an access whose setup phase is sampled at edge B + 1 is served normally. The
 table memories take no request from the register bus at the edges A + 1 to
 B + 1. A line-table or geometry-table write whose setup phase is sampled at
@@ -454,7 +461,7 @@ WALK_POS only while no trigger waits in the intake either (case E3).
    0x00C   STATUS        RO      0x0         [2:0] lines in the firing queue,
                                              [8:4] line tags in use
    0x010   EVENTS        W1C     0x0         Sticky event bits, section 5.3.2
-   0x014   IRQ_ENABLE    RW      0x0         [17:0] interrupt enable per event bit
+   0x014   IRQ_ENABLE    RW      0x0         [18:0] interrupt enable per event bit
    0x018   IRQ_PENDING   RO      0x0         EVENTS and IRQ_ENABLE
    0x020   SWAP          W, R    0x0         Write: [3:0] swap table t at the next line,
                                              [7:4] swap table t at the next frame (frame wins
@@ -513,10 +520,14 @@ below.
    15      FILTER_SATURATED       Descriptor with the filter saturation flag
    16      COMPOUND_SATURATED     Descriptor with the compounding saturation flag
    17      SWAP_DONE              A table swap took effect
+   18      RESTART_SKIPPED        Descriptor numbering did not restart when the
+                                  block was enabled, because a descriptor of the
+                                  earlier run was still owed (section 7.1.2)
    ======  =====================  ================================================
 
 The interrupt output is high while any bit of IRQ_PENDING is set. It follows
-EVENTS and IRQ_ENABLE with one cycle of delay.
+EVENTS and IRQ_ENABLE with one cycle of delay, and is low in reset from edge A
+on (section 3).
 
 5.4 Tables
 ----------
@@ -1123,6 +1134,18 @@ Setting             Use
 ``desc_base``       Byte address of descriptor entry 0. Bits 3:0 are ignored.
 ==================  ============================================================
 
+The DMA writes with its own copy of the four settings. The copy follows the
+registers after reset and while a restart of the numbering is pending with no
+descriptor owed (section 7.1.2), and is held from the moment the first item of
+a run reaches the DMA. A restart therefore takes the settings that the
+registers hold when the first item of the new run arrives, which cannot change
+while the block is enabled. Every write of an item (in-progress descriptor,
+data bursts, final descriptor and BUSY descriptor) uses the copy that was
+taken at the last restart before the item arrived, so no write lands outside
+the slots and entries of the settings under which its sequence number was
+counted. Register values written while the block is disabled take effect only
+at the next restart that happens.
+
 7.1.2 Descriptor numbers and slots
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1131,11 +1154,59 @@ writes them. Descriptor n carries the sequence number n (32 bits, wrapping) and
 uses slot s = n mod ``slot_count``. Its descriptor entry is at
 ``desc_base + 16 s`` and its line data starts at ``ring_base + s *
 slot_stride``. Every line, every drop token and every BUSY descriptor takes a
-number and a slot, so software sees consecutive sequence numbers. Numbering
-returns to 0 (slot 0) with the first line that reaches the DMA after
-``enable`` rises, and after reset. Lines still in the DMA when ``enable`` rises
-keep their old numbers, so the block should be enabled again only after every
-descriptor of the previous run has been written.
+number and a slot, so software sees consecutive sequence numbers.
+
+The items below are the units in which work reaches the DMA:
+
+* a line, at its first output sample,
+* a drop token, including a BUSY run item (a token with cause BUSY),
+
+each as one beat of the DMA input, in firing order. An item reaches the DMA
+before any write of it is issued. A line with a BUSY run brings two
+descriptors, its own and the BUSY descriptor that follows it.
+
+A descriptor is owed from the edge at which its item reaches the DMA until
+the edge at which the write response to its final descriptor is received.
+For a line followed by a BUSY descriptor, both are owed until the response to
+the BUSY descriptor. A descriptor whose response is received at the same edge
+at which an item reaches the DMA is still owed at that edge. An error
+response ends the debt like any other response.
+
+After reset, numbering starts at 0 (slot 0). Later, each rise of
+CTRL.ENABLE makes a restart pending. The DMA sees the rise one cycle after
+the register changes, so an item that reaches the DMA at the next edge still
+belongs to the run in progress. The restart is decided at the edge at which
+the first item after the rise reaches the DMA, and only there:
+
+=====================================  =======================================
+Descriptors owed at that edge          Outcome
+=====================================  =======================================
+None                                   Numbering restarts. The item takes
+                                       sequence number 0 and slot 0, with the
+                                       ring settings that the registers hold
+                                       then (section 7.1.1).
+One or more                            No restart. The item takes the number
+                                       after the last one given, with the
+                                       ring settings of the run it continues,
+                                       and EVENTS.RESTART_SKIPPED is set.
+=====================================  =======================================
+
+A restart that was pending is cleared by that first item whatever the
+outcome, so a run whose restart was skipped continues the numbering of the
+earlier run to its end. Further rises of CTRL.ENABLE before the first item
+arrives leave one restart pending. Items that reach the DMA while no restart
+is pending, such as lines fired before the block was disabled that arrive
+before it is enabled again, take the next numbers of the run in progress.
+RESTART_SKIPPED is set before the first write of the item that found
+descriptors owed is issued on AW, and it raises ``o_irq`` when
+IRQ_ENABLE[18] is set (section 5.3.2).
+
+It follows that a descriptor of an earlier run is never written after the
+numbering of a new run has started, and that no entry or slot of a new run
+receives a write of an earlier run. To be sure of a restart, software enables
+the block again only after every descriptor of the earlier run has been
+acknowledged, which it sees when LINE_COUNT and DROP_COUNT together have
+counted every descriptor of that run (section 5.3.1).
 
 The ring is overwritten in order, so entry s holds the newest descriptor of the
 slot and its sequence number tells software which line is current.
