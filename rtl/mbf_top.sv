@@ -86,14 +86,27 @@ module mbf_top
   localparam int RESET_BASE = 11;
   localparam int RESET_COPIES = RESET_BASE + int'(HAS_COMPOUND) + int'(HAS_TAP);
 
+  // Copies that gate the handshake outputs, one per output
+  localparam int PORT_PREADY = 0;
+  localparam int PORT_PSLVERR = 1;
+  localparam int PORT_PRDATA = 2;
+  localparam int PORT_AWVALID = 3;
+  localparam int PORT_WVALID = 4;
+  localparam int PORT_BREADY = 5;
+  localparam int PORT_IRQ = 6;
+  localparam int PORT_COPIES = 7;
+
   logic [RESET_COPIES-1:0] unit_rst_n;
+  logic [ PORT_COPIES-1:0] port_rst_n;
 
   mbf_reset #(
-      .COPIES(RESET_COPIES)
+      .COPIES(RESET_COPIES),
+      .PORTS (PORT_COPIES)
   ) u_reset (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .o_rst_n(unit_rst_n)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_rst_n     (unit_rst_n),
+      .o_port_rst_n(port_rst_n)
   );
 
   // --------------------------------------------------------------------------
@@ -157,6 +170,11 @@ module mbf_top
   logic         [                2:0]                   options;
   logic                                                 trigger_waiting;
 
+  logic         [     APB_DATA_W-1:0]                   regs_prdata;
+  logic                                                 regs_pready;
+  logic                                                 regs_pslverr;
+  logic                                                 regs_irq;
+
   mbf_regs u_regs (
       .i_clk                 (i_clk),
       .i_rst_n               (unit_rst_n[RESET_REGS]),
@@ -167,10 +185,10 @@ module mbf_top
       .i_pwdata              (i_pwdata),
       .i_pstrb               (i_pstrb),
       .i_pprot               (i_pprot),
-      .o_prdata              (o_prdata),
-      .o_pready              (o_pready),
-      .o_pslverr             (o_pslverr),
-      .o_irq                 (o_irq),
+      .o_prdata              (regs_prdata),
+      .o_pready              (regs_pready),
+      .o_pslverr             (regs_pslverr),
+      .o_irq                 (regs_irq),
       .o_cfg                 (cfg),
       .i_lt_req              (lt_req),
       .i_lt_bank             (lt_bank),
@@ -642,6 +660,10 @@ module mbf_top
   // --------------------------------------------------------------------------
   // Output DMA
   // --------------------------------------------------------------------------
+  logic dma_awvalid;
+  logic dma_wvalid;
+  logic dma_bready;
+
   mbf_dma u_dma (
       .i_clk          (i_clk),
       .i_rst_n        (unit_rst_n[RESET_DMA]),
@@ -664,27 +686,50 @@ module mbf_top
       .o_awcache      (o_awcache),
       .o_awprot       (o_awprot),
       .o_awqos        (o_awqos),
-      .o_awvalid      (o_awvalid),
+      .o_awvalid      (dma_awvalid),
       .i_awready      (i_awready),
       .o_wdata        (o_wdata),
       .o_wstrb        (o_wstrb),
       .o_wlast        (o_wlast),
-      .o_wvalid       (o_wvalid),
+      .o_wvalid       (dma_wvalid),
       .i_wready       (i_wready),
       .i_bid          (i_bid),
       .i_bresp        (i_bresp),
       .i_bvalid       (i_bvalid),
-      .o_bready       (o_bready),
+      .o_bready       (dma_bready),
       .o_event        (line_event[EVENT_DMA]),
       .o_desc_event   (desc_event),
       .o_release_valid(release_valid[RELEASE_DMA]),
       .o_release_tag  (release_tag[RELEASE_DMA])
   );
 
+  // --------------------------------------------------------------------------
+  // Handshake outputs in reset
+  // --------------------------------------------------------------------------
+  // The units leave normal values on these outputs in the cycle after the
+  // port is first sampled low, and only reset them at the next edge. Each is
+  // held low by its own reset copy in that cycle, so no transfer completes
+  // at the edge that resets the unit behind it.
+  assign o_prdata  = port_rst_n[PORT_PRDATA] ? regs_prdata : '0;
+  assign o_pready  = regs_pready && port_rst_n[PORT_PREADY];
+  assign o_pslverr = regs_pslverr && port_rst_n[PORT_PSLVERR];
+  assign o_irq     = regs_irq && port_rst_n[PORT_IRQ];
+  assign o_awvalid = dma_awvalid && port_rst_n[PORT_AWVALID];
+  assign o_wvalid  = dma_wvalid && port_rst_n[PORT_WVALID];
+  assign o_bready  = dma_bready && port_rst_n[PORT_BREADY];
+
 `ifndef SYNTHESIS
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
+  // Checked against the register unit's copy, from the second edge on, when
+  // every copy has sampled the port once
+  a_ports_quiet_in_reset :
+  assert property (@(posedge i_clk) 1'b1 |=> unit_rst_n[RESET_REGS] || (
+      !o_pready && !o_pslverr && o_prdata == '0 && !o_irq &&
+      !o_awvalid && !o_wvalid && !o_bready))
+  else $error("a handshake output is high while the reset register is asserted");
+
   logic check_rst_n;
 
   assign check_rst_n = unit_rst_n[RESET_DBUF];
