@@ -20,7 +20,8 @@ them by name. The compounding accumulator is built only with
    * - ``mbf_reset``
      - Reset registers
      - One registered copy of the reset for every unit, so reset takes
-       effect one cycle after the port is sampled low
+       effect one cycle after the port is sampled low, and one for each
+       handshake output of the ports
    * - ``mbf_regs``
      - Registers and tables
      - APB4 slave, control and status, interrupt, both banks of the line,
@@ -561,3 +562,55 @@ The inserted token has a line context whose cause is ``DROP_NONE``, so its
 descriptor must take the cause from the line status. Events that meet in one
 cycle are queued (up to four) and leave one per cycle. At most one tag is
 released per cycle.
+
+7. Output DMA
+=============
+
+7.1 Line records
+----------------
+
+Every item that reaches the DMA (a line's first beat, or a token) opens a
+record at ``head_r``. The record is freed, and ``tail_r`` advances, when the
+response to its last descriptor is received: the final descriptor, or the
+BUSY descriptor where the line brings one. A descriptor is therefore owed
+exactly while ``head_r`` differs from ``tail_r``, and no AXI transaction is
+outstanding when they are equal, because every data burst of a line is
+answered before its final descriptor is issued.
+
+7.2 Numbering restart
+---------------------
+
+A rise of ``enable`` (``i_cfg.enable`` against its copy ``enable_r``) sets
+``restart_pending_r``, which reset also sets. The next record to open clears
+it and takes ``rec_restart_r`` only if no record was held in that cycle. The
+issue unit returns its address and final cursors to position 0 when it
+reaches a record with ``rec_restart_r`` set, and both cursors are idle then.
+If a record was held, the record opens with the next number and
+``o_restart_skipped`` pulses for one cycle, which sets EVENTS bit 18 in
+``mbf_regs``.
+
+The ring settings (``ring_base``, ``slot_stride``, ``desc_base`` and
+``slot_count``) are registered in the DMA and load from the registers only
+at an edge after which a restart is pending and no record is held. The load
+enable is formed from the next values of the pending flag and the two record
+pointers, so the copy is already current in the cycle in which the first
+item opens its record and the packer reads the stride for its slot check.
+The copy is then held until the next restart.
+
+The assertions ``a_restart_nothing_owed``, ``a_no_old_desc_after_restart``
+and ``a_settings_held`` of ``mbf_dma`` check in every simulation that a
+restart finds no record held, no write outstanding and both cursors caught
+up, that no in-progress or final descriptor of an earlier run is granted
+after a restart, and that the copy changes only while nothing is owed.
+
+8. Handshake outputs in reset
+=============================
+
+``mbf_top`` gates ``o_pready``, ``o_pslverr``, ``o_prdata``, ``o_awvalid``,
+``o_wvalid``, ``o_bready`` and ``o_irq`` with one reset copy each from
+``mbf_reset``. The copies take the port at the same edge as the unit copies,
+so they hold the outputs low in the cycle in which the units still show
+normal values and reset only at the next edge. In every other cycle the
+gates pass the unit outputs unchanged. The assertion
+``a_ports_quiet_in_reset`` checks the outputs against the register unit's
+own reset copy.

@@ -55,6 +55,8 @@ module mbf_dma
     output line_event_t                         o_event,
     // One per descriptor, final state written and acknowledged
     output desc_event_t                         o_desc_event,
+    // First item after enable found descriptors owed, numbering continued
+    output logic                                o_restart_skipped,
     output logic                                o_release_valid,
     output line_tag_t                           o_release_tag
 );
@@ -62,12 +64,15 @@ module mbf_dma
   // ==========================================================================
   // Ring settings
   // ==========================================================================
-  // The settings are static while the block runs, so they are registered
-  // here to keep the address adders off the input ports.
+  // The DMA writes with its own copy of the settings. The copy follows the
+  // registers only while a restart is pending and nothing is owed, so the
+  // lines of a run keep the ring their numbers were counted in, even when
+  // the registers were rewritten while disabled.
   logic [      31:0] ring_base;
   logic [      31:0] slot_stride;
   logic [      31:0] desc_base;
   logic [SLOT_W-1:0] slot_count;
+  logic              settings_load;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -75,7 +80,7 @@ module mbf_dma
       slot_stride <= '0;
       desc_base   <= '0;
       slot_count  <= '0;
-    end else begin
+    end else if (settings_load) begin
       ring_base   <= {i_cfg.ring_base[31:BURST_BYTE_BITS], {BURST_BYTE_BITS{1'b0}}};
       slot_stride <= {i_cfg.slot_stride[31:BURST_BYTE_BITS], {BURST_BYTE_BITS{1'b0}}};
       desc_base   <= {i_cfg.desc_base[31:DESC_BYTE_BITS], {DESC_BYTE_BITS{1'b0}}};
@@ -179,7 +184,14 @@ module mbf_dma
   rec_index_t                                      head_index;
   rec_index_t                                      update_index;
   logic                                            enable_r;
+  logic                                            enable_rise;
   logic                                            restart_pending_r;
+  logic                                            restart_pending_nxt;
+  logic                                            owed_none;
+  logic                                            restart_now;
+  logic                                            release_fire;
+  logic        [REC_PTR_W-1:0]                     head_nxt;
+  logic        [REC_PTR_W-1:0]                     tail_nxt;
 
   assign head_index   = head_r[REC_W-1:0];
   assign update_index = pk_open ? head_index : open_r;
@@ -192,18 +204,43 @@ module mbf_dma
 
   assign open_axi_error = rec_axi_error_r[open_r];
 
-  // Numbering restarts at the first line after the block is enabled
+  // ==========================================================================
+  // Numbering restart
+  // ==========================================================================
+  // A rise of the enable makes a restart pending, and the first item to open
+  // a record decides it. Numbering returns to 0 only when every record is
+  // free, otherwise the run goes on counting and the skip is reported. A
+  // record is free once the response to its last descriptor is in.
+  assign enable_rise = i_cfg.enable && !enable_r;
+  assign owed_none   = head_r == tail_r;
+  assign restart_now = restart_pending_r && owed_none;
+  assign head_nxt    = head_r + REC_PTR_W'(pk_open);
+  assign tail_nxt    = tail_r + REC_PTR_W'(release_fire);
+
+  always_comb begin
+    restart_pending_nxt = restart_pending_r;
+    if (enable_rise) begin
+      restart_pending_nxt = 1'b1;
+    end else if (pk_open) begin
+      restart_pending_nxt = 1'b0;
+    end
+  end
+
+  // Formed from the next state, so the copy is current in the cycle in
+  // which the first item opens its record and the packer reads the stride
+  assign settings_load = restart_pending_nxt && (head_nxt == tail_nxt);
+
+  // Reset leaves a restart pending, which starts the numbering at 0 and
+  // takes the settings at the first item
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       enable_r          <= 1'b0;
-      restart_pending_r <= 1'b0;
+      restart_pending_r <= 1'b1;
+      o_restart_skipped <= 1'b0;
     end else begin
-      enable_r <= i_cfg.enable;
-      if (i_cfg.enable && !enable_r) begin
-        restart_pending_r <= 1'b1;
-      end else if (pk_open) begin
-        restart_pending_r <= 1'b0;
-      end
+      enable_r          <= i_cfg.enable;
+      restart_pending_r <= restart_pending_nxt;
+      o_restart_skipped <= pk_open && restart_pending_r && !owed_none;
     end
   end
 
@@ -337,7 +374,6 @@ module mbf_dma
   logic       [RECORDS-1:0] event_clear_vec;
   logic                     event_fire;
   rec_index_t               event_index;
-  logic                     release_fire;
 
   always_comb begin
     event_fire  = 1'b0;
@@ -410,7 +446,7 @@ module mbf_dma
     end else begin
       for (int r = 0; r < RECORDS; r++) begin
         if (alloc_vec[r]) begin
-          rec_restart_r[r]     <= restart_pending_r;
+          rec_restart_r[r]     <= restart_now;
           rec_axi_error_r[r]   <= 1'b0;
           rec_ipd_acked_r[r]   <= 1'b0;
           rec_issue_done_r[r]  <= 1'b0;
@@ -518,6 +554,45 @@ module mbf_dma
   a_data_after_ipd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       a_grant_data |-> rec_ipd_acked_r[a_index] && !ipd_error_r[a_index]);
+
+  // Run of each record, flipped at every restart of the numbering
+  logic                     run_r;
+  logic       [RECORDS-1:0] rec_run_r;
+  rec_index_t               final_index;
+
+  assign final_index = f_ptr[REC_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r     <= 1'b0;
+      rec_run_r <= '0;
+    end else if (pk_open) begin
+      run_r                 <= run_r ^ restart_now;
+      rec_run_r[head_index] <= run_r ^ restart_now;
+    end
+  end
+
+  // Numbering restarts only with no record held, no write outstanding and
+  // both cursors caught up
+  a_restart_nothing_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pk_open && restart_now |->
+      head_r == tail_r && aw_open_r == '0 && a_ptr == head_r && f_ptr == head_r);
+
+  // No in-progress or final descriptor of an earlier run once a new run
+  // has started
+  a_no_old_desc_after_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (u_issue.a_grant_ipd -> rec_run_r[a_index] == run_r) &&
+      (u_issue.f_grant -> rec_run_r[final_index] == run_r));
+
+  a_settings_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$stable(
+      {ring_base, slot_stride, desc_base, slot_count}
+  ) |-> owed_none);
+
+  c_dma_restart_skipped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_restart_skipped);
 
   a_release_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -64,6 +64,7 @@ module mbf_regs
     input  line_index_t                                     i_walk_pos,
     input  logic                                            i_early_trigger,
     input  logic                                            i_trigger_lost,
+    input  logic                                            i_restart_skipped,
     input  logic         [           2:0]                   i_queue_count,
     input  logic         [           2:0]                   i_options,
     input  logic                                            i_trigger_waiting
@@ -99,7 +100,7 @@ module mbf_regs
   localparam int LANE_WORDS = 16;
 
   // Event bits, drop cause n sets bit n and a complete line sets bit 0
-  localparam int EVENT_W = 18;
+  localparam int EVENT_W = 19;
   localparam int EV_DESC_ERROR = 11;
   localparam int EV_EARLY_TRIGGER = 12;
   localparam int EV_TRIGGER_LOST = 13;
@@ -107,6 +108,7 @@ module mbf_regs
   localparam int EV_FILTER_SAT = 15;
   localparam int EV_COMPOUND_SAT = 16;
   localparam int EV_SWAP_DONE = 17;
+  localparam int EV_RESTART_SKIPPED = 18;
 
   // --------------------------------------------------------------------------
   // Address decode
@@ -658,9 +660,10 @@ module mbf_regs
       event_set[EV_COMPOUND_SAT]  = i_desc_event.flags.compound_saturated;
       event_set[EV_EARLY_TRIGGER] = i_desc_event.flags.early_trigger;
     end
-    event_set[EV_EARLY_TRIGGER] = event_set[EV_EARLY_TRIGGER] | i_early_trigger;
-    event_set[EV_TRIGGER_LOST]  = i_trigger_lost;
-    event_set[EV_SWAP_DONE]     = (swap_apply | swap_now) != '0;
+    event_set[EV_EARLY_TRIGGER]   = event_set[EV_EARLY_TRIGGER] | i_early_trigger;
+    event_set[EV_TRIGGER_LOST]    = i_trigger_lost;
+    event_set[EV_RESTART_SKIPPED] = i_restart_skipped;
+    event_set[EV_SWAP_DONE]       = (swap_apply | swap_now) != '0;
   end
 
   assign event_clear = (csr_write && (held_offset == REG_EVENTS))

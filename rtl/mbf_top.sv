@@ -166,6 +166,7 @@ module mbf_top
   line_index_t                                          walk_pos;
   logic                                                 early_trigger;
   logic                                                 trigger_lost;
+  logic                                                 restart_skipped;
   logic         [                2:0]                   queue_count;
   logic         [                2:0]                   options;
   logic                                                 trigger_waiting;
@@ -227,6 +228,7 @@ module mbf_top
       .i_walk_pos            (walk_pos),
       .i_early_trigger       (early_trigger),
       .i_trigger_lost        (trigger_lost),
+      .i_restart_skipped     (restart_skipped),
       .i_queue_count         (queue_count),
       .i_options             (options),
       .i_trigger_waiting     (trigger_waiting)
@@ -665,42 +667,43 @@ module mbf_top
   logic dma_bready;
 
   mbf_dma u_dma (
-      .i_clk          (i_clk),
-      .i_rst_n        (unit_rst_n[RESET_DMA]),
-      .i_cfg          (cfg),
-      .i_line_ctx     (line_ctx),
-      .i_line_cfg     (line_cfg),
-      .i_line_status  (line_status),
-      .i_valid        (out_valid),
-      .i_marker       (out_marker),
-      .i_iq           (out_iq),
-      .i_tap_valid    (tap_out_valid),
-      .i_tap_marker   (tap_out_marker),
-      .i_tap_samples  (tap_out_samples),
-      .o_awid         (o_awid),
-      .o_awaddr       (o_awaddr),
-      .o_awlen        (o_awlen),
-      .o_awsize       (o_awsize),
-      .o_awburst      (o_awburst),
-      .o_awlock       (o_awlock),
-      .o_awcache      (o_awcache),
-      .o_awprot       (o_awprot),
-      .o_awqos        (o_awqos),
-      .o_awvalid      (dma_awvalid),
-      .i_awready      (i_awready),
-      .o_wdata        (o_wdata),
-      .o_wstrb        (o_wstrb),
-      .o_wlast        (o_wlast),
-      .o_wvalid       (dma_wvalid),
-      .i_wready       (i_wready),
-      .i_bid          (i_bid),
-      .i_bresp        (i_bresp),
-      .i_bvalid       (i_bvalid),
-      .o_bready       (dma_bready),
-      .o_event        (line_event[EVENT_DMA]),
-      .o_desc_event   (desc_event),
-      .o_release_valid(release_valid[RELEASE_DMA]),
-      .o_release_tag  (release_tag[RELEASE_DMA])
+      .i_clk            (i_clk),
+      .i_rst_n          (unit_rst_n[RESET_DMA]),
+      .i_cfg            (cfg),
+      .i_line_ctx       (line_ctx),
+      .i_line_cfg       (line_cfg),
+      .i_line_status    (line_status),
+      .i_valid          (out_valid),
+      .i_marker         (out_marker),
+      .i_iq             (out_iq),
+      .i_tap_valid      (tap_out_valid),
+      .i_tap_marker     (tap_out_marker),
+      .i_tap_samples    (tap_out_samples),
+      .o_awid           (o_awid),
+      .o_awaddr         (o_awaddr),
+      .o_awlen          (o_awlen),
+      .o_awsize         (o_awsize),
+      .o_awburst        (o_awburst),
+      .o_awlock         (o_awlock),
+      .o_awcache        (o_awcache),
+      .o_awprot         (o_awprot),
+      .o_awqos          (o_awqos),
+      .o_awvalid        (dma_awvalid),
+      .i_awready        (i_awready),
+      .o_wdata          (o_wdata),
+      .o_wstrb          (o_wstrb),
+      .o_wlast          (o_wlast),
+      .o_wvalid         (dma_wvalid),
+      .i_wready         (i_wready),
+      .i_bid            (i_bid),
+      .i_bresp          (i_bresp),
+      .i_bvalid         (i_bvalid),
+      .o_bready         (dma_bready),
+      .o_event          (line_event[EVENT_DMA]),
+      .o_desc_event     (desc_event),
+      .o_restart_skipped(restart_skipped),
+      .o_release_valid  (release_valid[RELEASE_DMA]),
+      .o_release_tag    (release_tag[RELEASE_DMA])
   );
 
   // --------------------------------------------------------------------------

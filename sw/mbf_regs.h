@@ -83,7 +83,8 @@
 #define MBF_EV_FILTER_SATURATED      (1u << 15)
 #define MBF_EV_COMPOUND_SATURATED    (1u << 16)
 #define MBF_EV_SWAP_DONE             (1u << 17)
-#define MBF_EV_ALL                   0x0003FFFFu
+#define MBF_EV_RESTART_SKIPPED       (1u << 18)
+#define MBF_EV_ALL                   0x0007FFFFu
 
 /* Table numbers, used by SWAP and BANKS */
 #define MBF_TABLE_LINE               0u

@@ -114,7 +114,8 @@ package mbf_tb_pkg;
   localparam int EVENT_FILTER_SATURATED = 15;
   localparam int EVENT_COMPOUND_SATURATED = 16;
   localparam int EVENT_SWAP_DONE = 17;
-  localparam logic [31:0] EVENT_ALL = 32'h0003_FFFF;
+  localparam int EVENT_RESTART_SKIPPED = 18;
+  localparam logic [31:0] EVENT_ALL = 32'h0007_FFFF;
 
   // Drop cause n sets event bit n
   function automatic int event_bit(drop_cause_e cause);

@@ -74,9 +74,9 @@ module tb_mbf_regs;
     add_reg("FEATURES", 18'h00004, {24'h0704_C0, 8'(NUM_CHANNELS)}, 32'h070F_FFFF, ACC_RO);
     add_reg("CTRL", 18'h00008, 32'h0, 32'h1, ACC_RW);
     add_reg("STATUS", 18'h0000C, 32'h0, 32'h0000_01F7, ACC_RO);
-    add_reg("EVENTS", 18'h00010, 32'h0, 32'h0003_FFFF, ACC_W1C);
-    add_reg("IRQ_ENABLE", 18'h00014, 32'h0, 32'h0003_FFFF, ACC_RW);
-    add_reg("IRQ_PENDING", 18'h00018, 32'h0, 32'h0003_FFFF, ACC_RO);
+    add_reg("EVENTS", 18'h00010, 32'h0, 32'h0007_FFFF, ACC_W1C);
+    add_reg("IRQ_ENABLE", 18'h00014, 32'h0, 32'h0007_FFFF, ACC_RW);
+    add_reg("IRQ_PENDING", 18'h00018, 32'h0, 32'h0007_FFFF, ACC_RO);
     add_reg("SWAP", 18'h00020, 32'h0, 32'h0000_00FF, ACC_SPECIAL);
     add_reg("BANKS", 18'h00024, 32'h0, 32'h0000_FF0F, ACC_RO);
     add_reg("FRAME_LEN", 18'h00028, 32'h1, 32'h0000_01FF, ACC_SPECIAL);
@@ -209,6 +209,7 @@ module tb_mbf_regs;
       .i_walk_pos      (walk_pos),
       .i_early_trigger (early_trigger),
       .i_trigger_lost  (trigger_lost),
+      .i_restart_skipped(1'b0),
       .i_queue_count   (queue_count),
       .i_options       (options),
       .i_trigger_waiting(trigger_waiting)

@@ -141,6 +141,7 @@ module tb_mbf_seq #(
       .i_walk_pos      (walk_pos),
       .i_early_trigger (early_trigger),
       .i_trigger_lost  (trigger_lost),
+      .i_restart_skipped(1'b0),
       .i_queue_count   (queue_count),
       .i_options       (options),
       .i_trigger_waiting(trigger_waiting)
