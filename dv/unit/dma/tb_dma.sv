@@ -79,6 +79,7 @@ module tb_dma;
   logic                                bready;
   line_event_t                         dma_event;
   desc_event_t                         desc_event;
+  logic                                restart_skipped;
   logic                                release_valid;
   line_tag_t                           release_tag;
 
@@ -119,6 +120,7 @@ module tb_dma;
       .o_bready       (bready),
       .o_event        (dma_event),
       .o_desc_event   (desc_event),
+      .o_restart_skipped(restart_skipped),
       .o_release_valid(release_valid),
       .o_release_tag  (release_tag)
   );
@@ -188,7 +190,11 @@ module tb_dma;
   bit             err_final        [int];
   int             err_data         [int];
 
+  // Ring settings the unit is expected to write with
+  regs_cfg_t      ring_cfg;
+
   // Outcome counters
+  int             restart_skips;
   int             overflow_drops;
   int             complete_lines;
   int             overflow_events;
@@ -255,19 +261,19 @@ module tb_dma;
   endfunction
 
   function automatic longint ring_base();
-    return longint'({cfg.ring_base[31:8], 8'h00});
+    return longint'({ring_cfg.ring_base[31:8], 8'h00});
   endfunction
 
   function automatic longint slot_stride();
-    return longint'({cfg.slot_stride[31:8], 8'h00});
+    return longint'({ring_cfg.slot_stride[31:8], 8'h00});
   endfunction
 
   function automatic longint desc_base();
-    return longint'({cfg.desc_base[31:4], 4'h0});
+    return longint'({ring_cfg.desc_base[31:4], 4'h0});
   endfunction
 
   function automatic int slot_count();
-    return (cfg.slot_count == 0) ? 1 : int'(cfg.slot_count);
+    return (ring_cfg.slot_count == 0) ? 1 : int'(ring_cfg.slot_count);
   endfunction
 
   function automatic int line_words(int line);
@@ -676,6 +682,8 @@ module tb_dma;
         end
       end
 
+      if (restart_skipped) restart_skips++;
+
       if (desc_event.valid) begin
         logic [8:0] want;
         if (desc_event_queue.size() == 0) begin
@@ -751,6 +759,7 @@ module tb_dma;
     mem.delete();
     last_b_time = 0;
     reset_model();
+    restart_skips = 0;
     rst_n = 1'b1;
   endtask
 
@@ -761,6 +770,20 @@ module tb_dma;
     cfg.slot_stride = stride;
     cfg.slot_count  = 16'(count);
     cfg.desc_base   = 32'h2000_0100 + 32'h0000_0007;
+    ring_cfg        = cfg;
+  endtask
+
+  // Disabled, the ring registers rewritten to a ring of its own, enabled
+  task automatic move_ring(int round);
+    cfg.enable = 1'b0;
+    repeat (3) @(negedge clk);
+    cfg.ring_base   = 32'h3000_0000 + 32'(round) * 32'h0100_0000;
+    cfg.slot_stride = 2048;
+    cfg.slot_count  = 16'(3 + round);
+    cfg.desc_base   = 32'h4000_0040 + 32'(round) * 32'h0000_1000;
+    repeat (3) @(negedge clk);
+    cfg.enable = 1'b1;
+    repeat (2) @(negedge clk);
   endtask
 
   // Plans one line and gives it a tag, a descriptor number and its samples
@@ -1127,6 +1150,64 @@ module tb_dma;
       cfg.enable = 1'b1;
       repeat (2) @(negedge clk);
     end
+    if (restart_skips != 0) fail("restart: a restart after draining was reported as skipped");
+  endtask
+
+  // Enabled again while descriptors are owed, with the ring registers
+  // rewritten while disabled. Rounds 0 and 2 send the first line of the new
+  // run while responses are held: numbering and ring go on and the skip is
+  // reported once. Round 1 lets the debt drain after the enable and before
+  // the first line: numbering restarts in the new ring.
+  task automatic scenario_restart_owed();
+    int line;
+    int skips_before;
+    do_reset();
+    set_ring(5, 1024);
+    resp_latency = 10;
+    resp_jitter  = 10;
+    aw_low_pct   = 20;
+    w_low_pct    = 20;
+    stall        = 1'b0;
+    for (int round = 0; round < 3; round++) begin
+      hold_b = 1'b1;
+      for (int n = 0; n < 3; n++) begin
+        random_line(24, 10, 10, 0, line);
+        send_line(line);
+      end
+      repeat (20) @(negedge clk);
+      if (open_writes == 0) fail($sformatf("restart owed: round %0d owes nothing", round));
+      skips_before = restart_skips;
+      move_ring(round);
+
+      if (round == 1) begin
+        hold_b = 1'b0;
+        wait_drained("restart owed, drained");
+        reset_model();
+        ring_cfg = cfg;
+      end
+
+      // First line of the new run
+      random_line(24, 10, 10, 0, line);
+      send_line(line);
+      repeat (10) @(negedge clk);
+      if (restart_skips != skips_before + ((round == 1) ? 0 : 1)) begin
+        fail($sformatf("restart owed: round %0d reported %0d skips", round,
+                       restart_skips - skips_before));
+      end
+      hold_b = 1'b0;
+
+      for (int n = 0; n < 8; n++) begin
+        random_line(50, 10, 10, 5, line);
+        send_line(line);
+        gap();
+      end
+      wait_drained("restart owed");
+      if (restart_skips != skips_before + ((round == 1) ? 0 : 1)) begin
+        fail($sformatf("restart owed: round %0d skips counted late", round));
+      end
+      $display("restart owed: round %0d, %0d descriptors, %0d skips", round, desc_count,
+               restart_skips);
+    end
   endtask
 
   // Back-to-back long lines at the highest input rates and the slowest
@@ -1341,6 +1422,8 @@ module tb_dma;
     scenario_slot_size();
     test_name = "dma_restart";
     scenario_restart();
+    test_name = "dma_restart_owed";
+    scenario_restart_owed();
     test_name = "dma_throughput";
     scenario_throughput();
     test_name = "dma_latency";
