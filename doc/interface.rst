@@ -123,9 +123,10 @@ A + 1 to B     Every register takes its reset value. ADC samples and
 B + 1 onwards  Normal operation, from the reset values.
 =============  ==============================================================
 
-The handshake outputs are gated by their own copies of the input reset
-register, so they are low in every cycle that starts at one of the edges A to
-B:
+The handshake outputs below are gated by their own copies of the input reset
+register while it holds the reset, and from edge A + 1 their units hold them
+at their reset values. They are therefore low in every cycle that starts at
+one of the edges A to B:
 
 * ``o_pready`` and ``o_pslverr`` are low, so no APB transfer completes, and
   ``o_prdata`` is zero.
@@ -134,13 +135,13 @@ B:
 * ``o_irq`` is low.
 
 No APB or AXI transfer therefore completes at any of the edges A + 1 to
-B + 1. Every other output comes from a register of its unit and holds the
-value of normal operation in the cycle that starts at edge A. From edge A + 1
-to edge B it holds its reset value.
+B + 1. Every other output comes from a register of its unit, holds the value
+of normal operation in the cycle that starts at edge A and follows the reset
+of its unit from edge A + 1.
 
-A register write whose access phase spans edge A + 1 does not complete and is
-lost. A table word that an APB write in flight at edge A + 1 addresses holds
-either its old or its new value. The AXI valids fall at edge A without a
+An APB access that would have completed at edge A + 1 does not complete. A
+register write in it is lost, and a table word that an APB write in flight at
+edge A + 1 addresses holds either its old or its new value. The AXI valids fall at edge A without a
 handshake, so a burst in flight at edge A is abandoned, and the memory behind
 it is left as the slave has written it.
 
