@@ -64,6 +64,7 @@ module mbf_regs
     input  line_index_t                                     i_walk_pos,
     input  logic                                            i_early_trigger,
     input  logic                                            i_trigger_lost,
+    input  logic                                            i_restart_skipped,
     input  logic         [           2:0]                   i_queue_count,
     input  logic         [           2:0]                   i_options,
     input  logic                                            i_trigger_waiting
@@ -383,6 +384,7 @@ module mbf_regs
       .i_walk_pos       (i_walk_pos),
       .i_early_trigger  (i_early_trigger),
       .i_trigger_lost   (i_trigger_lost),
+      .i_restart_skipped(i_restart_skipped),
       .i_queue_count    (i_queue_count),
       .i_trigger_waiting(i_trigger_waiting)
   );
