@@ -294,15 +294,22 @@ specification, section 3.2), so it has received four samples fewer.
 4.6 Triggers in ADC gaps
 ------------------------
 
+A line is dropped with cause ADC (section 8) when ``i_adc_valid`` is low in
+any cycle from the cycle of its trigger up to the cycle before the one in
+which its last output sample is taken at the front (section 4.4). One low
+cycle in that span is enough, and the number of gaps across the line does
+not matter, so a line across exactly 256 gaps, or any other number, is
+dropped like a line across one. A low cycle in the cycle in which the last
+output sample is taken, or later, does not count for the line.
+
 A trigger can arrive in a cycle with ``i_adc_valid`` low. It is taken and
 decided like any other trigger, and its timestamp is the index of the next
 sample presented at the ADC lanes, which is the value of SAMPLE_COUNT in
-that cycle. The echo of the cycles from the trigger to the end of the gap is
-missing from the trigger's line, so the trigger's own cycle counts as a cycle
-of a gap, and a line accepted from such a trigger is dropped with cause ADC
-(section 8). The rule holds for every cycle of a gap,
-the first and the last included, for each trigger when several arrive in one
-gap, and for a trigger taken before the first valid sample after reset.
+that cycle. Its own cycle lies in the span above, so a line accepted from
+such a trigger is always dropped with ADC. This holds for every cycle of a
+gap, the first and the last included, for each trigger when several arrive
+in one gap, and for a trigger taken before the first valid sample after
+reset.
 
 Two triggers in one gap take the same timestamp, so when both are accepted as
 lines the second is early (section 6.8). A trigger in a gap that becomes a
@@ -1374,7 +1381,8 @@ the one that section 8.1 gives.
      - 6 DELAY
      - Line dropped, the fraction is clamped
    * - ``i_adc_valid`` low in the cycle of the line's trigger or in any
-       later cycle up to its last output sample at the front (section 4.6)
+       later cycle before the one in which its last output sample is taken
+       at the front (section 4.6)
      - 7 ADC
      - Line dropped
    * - Output FIFO full

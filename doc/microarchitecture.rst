@@ -274,7 +274,8 @@ Output              Behavior
 o_sample_count      Number of cycles with ``i_adc_valid`` high since reset,
                     not counting the current cycle. In a valid cycle it is
                     the index of the sample at the ports.
-o_gap_count         Number of gaps since reset, 8 bits. A gap is a run of one
+o_gap_count         Number of gaps since reset, ``GAP_COUNT_W`` (21) bits. A
+                    gap is a run of one
                     or more cycles with ``i_adc_valid`` low that follows a
                     valid sample. The count rises by one in the cycle after
                     the first low cycle of the run. Low cycles before the
@@ -293,12 +294,43 @@ sample's index against a timestamp and shows only as latency at the ports of
 the block. It takes ``o_gap_count`` of the last cycle with ``i_adc_valid``
 high up to the trigger's own cycle, so a gap that holds the trigger counts
 against its line wherever the trigger falls in it. Before the first valid
-sample after reset it takes 255, one below the count that those low cycles
-leave, because they are no gap. ``i_hp_bypass``, ``i_hp_shift``, ``i_lane_map``
+sample after reset it takes 2^21 - 1, one below the count that those low
+cycles leave, because they are no gap. ``i_hp_bypass``, ``i_hp_shift``, ``i_lane_map``
 and ``i_dead_channels`` are static and may change only while the block is
 disabled. They are registered in the unit before use, and a change while
 samples flow takes effect from stage 2, 3 or 4 of the pipeline on the sample
 in flight.
+
+3.3 Range of the gap count
+--------------------------
+
+A line carries the gap count of its trigger to the delay buffer, which drops
+it with ADC when the count at the line's last beat differs. The count of
+gaps that begin between the two is therefore never allowed to reach 2^21,
+where it would show the trigger's count again. Every gap begins after a
+valid sample, so these gaps number at most the samples presented from the
+trigger to the last beat, plus one for a trigger inside a gap. The samples
+are bounded by the timing of section 4.4 of the interface specification, as
+follows.
+
+* A line reads no sample more than 2^16 + 15 samples after its timestamp,
+  because a pointer has 16 bits and the window 16 samples. Every line ahead
+  of it in firing order has an earlier or equal timestamp. Once that sample
+  has been presented, and 31 cycles later, no output sample of the line or
+  of a line ahead waits for data.
+* From then on each of these lines ends at most its length plus 144 cycles
+  after the line ahead (setup, switch and window load), and at most 16 of
+  them hold a tag, the line itself included. A length is below 2^16.
+* The trigger is decided within a few cycles of reaching the head of the
+  20-entry intake. This and the 31 cycles above are covered by a margin of
+  2^12.
+
+The samples from a trigger to its line's last beat are thus at most
+``LINE_SPAN_MAX`` = 2^16 + 2^12 + 16 (2^16 + 2^8) = 1,122,304, and
+``GAP_COUNT_W`` = ceil(log2(``LINE_SPAN_MAX`` + 2)) = 21. Both are derived
+in ``mbf_pkg``. The assertion ``a_line_span`` of ``mbf_dbuf`` checks at every
+last beat that the newest sample index at the delay buffer is at most
+``LINE_SPAN_MAX`` past the line's timestamp.
 
 4. Channel delay buffer
 =======================

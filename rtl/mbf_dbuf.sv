@@ -711,6 +711,18 @@ module mbf_dbuf
       sum_valid_r && sum_last_r
   ));
 
+  // Bound that keeps the gap count of a line from wrapping. A line that
+  // ends inside a gap can end before the sample of its trigger arrives, so
+  // the span is signed.
+  localparam logic signed [TIME_W-1:0] SPAN_LIMIT = LINE_SPAN_MAX;
+  logic signed [TIME_W-1:0] line_span;
+
+  assign line_span = i_index - i_line_ts;
+
+  a_line_span :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat && front_line && i_front_marker.last && index_seen_r |-> line_span <= SPAN_LIMIT);
+
   // Cover points
   c_dbuf_overrun_drop :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -283,7 +283,11 @@ package mbf_pkg;
   localparam int SEQ_W = 16;
   localparam int REJECT_COUNT_W = 16;
   localparam int OVR_COUNT_W = 16;
-  localparam int GAP_COUNT_W = 8;
+  // A line takes its last output sample at the front at most LINE_SPAN_MAX
+  // sample periods after its trigger, and every gap start needs a valid
+  // sample before it, so the gap count of a line never wraps.
+  localparam int LINE_SPAN_MAX = 2 ** PTR_W + 2 ** 12 + LINE_TAGS * (2 ** LINE_LEN_W + 2 ** 8);
+  localparam int GAP_COUNT_W = $clog2(LINE_SPAN_MAX + 2);
 
   typedef logic [LINE_TAG_W-1:0] line_tag_t;
   typedef logic [SEQ_W-1:0] seq_num_t;

@@ -81,6 +81,7 @@ module tb_cond;
   localparam int DATA_EXTREME = 2;
 
   int gap_percent;
+  bit scripted_valid;
   int data_mode;
 
   // Floor division by a power of two, written without shifts
@@ -221,7 +222,7 @@ module tb_cond;
     if (!rst_n) begin
       adc_valid <= 1'b0;
     end else begin
-      adc_valid <= ($urandom_range(99) >= gap_percent);
+      if (!scripted_valid) adc_valid <= ($urandom_range(99) >= gap_percent);
       for (int lane = 0; lane < NUM_CHANNELS; lane++) begin
         case (data_mode)
           DATA_DC:      adc_data[lane] <= ADC_W'(dc_level[lane] + $urandom_range(2));
@@ -265,8 +266,34 @@ module tb_cond;
              bypass, dead_percent, gaps, model_gaps);
   endtask
 
+  // Gaps of one low cycle each after a valid cycle that stands for a trigger.
+  // The count must move on by exactly the number of gaps, and with 256 of
+  // them a count of eight bits would show the trigger's count again.
+  task automatic gaps_across_line(int gaps);
+    logic [GAP_COUNT_W-1:0] line_gaps;
+    scripted_valid = 1'b1;
+    @(negedge clk);
+    adc_valid <= 1'b1;
+    @(negedge clk);
+    line_gaps = gap_count;
+    for (int g = 0; g < gaps; g++) begin
+      @(negedge clk);
+      adc_valid <= 1'b0;
+      @(negedge clk);
+      adc_valid <= 1'b1;
+    end
+    repeat (2) @(negedge clk);
+    if (int'(GAP_COUNT_W'(gap_count - line_gaps)) != gaps) begin
+      fail($sformatf("%0d gaps across a line moved the count from %0d to %0d", gaps, line_gaps,
+                     gap_count));
+    end
+    $display("GAPS %0d across a line, count %0d to %0d", gaps, line_gaps, gap_count);
+    scripted_valid = 1'b0;
+  endtask
+
   initial begin
     errors           = 0;
+    scripted_valid   = 1'b0;
     checked_samples  = 0;
     worst_real_error = 0.0;
     dc_residual      = 0;
@@ -291,6 +318,11 @@ module tb_cond;
       run_phase("shift", 200, 1'b0, 10, shift, 1'b0, 20, DATA_RANDOM);
     end
     run_phase("gaps", 600, 1'b1, 10, 15, 1'b0, 50, DATA_RANDOM);
+    run_phase("wrap", 100, 1'b1, 0, 4, 1'b0, 0, DATA_RANDOM);
+    gaps_across_line(256);
+    gaps_across_line(257);
+    repeat (LATENCY + 4) @(posedge clk);
+    if (expect_queue.size() != 0) fail("wrap: outputs never came");
 
     $display("DC residual %0d LSB after settling", dc_residual);
     if (dc_residual > 4) begin

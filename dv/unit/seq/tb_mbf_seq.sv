@@ -422,7 +422,7 @@ module tb_mbf_seq #(
       ctx.timestamp = ts;
       ctx.banks     = banks;
       ctx.cause     = cause;
-      ctx.adc_gaps  = 8'(gaps);
+      ctx.adc_gaps  = GAP_COUNT_W'(gaps);
       ctx.place     = place;
       if (carry) begin
         ctx.rejects          = REJECT_COUNT_W'(m_tail_rejects);
@@ -439,7 +439,7 @@ module tb_mbf_seq #(
       r.index     = line_index_t'(index);
       r.banks     = banks;
       r.timestamp = ts;
-      r.adc_gaps  = 8'(gaps);
+      r.adc_gaps  = GAP_COUNT_W'(gaps);
       r.token     = (cause != DROP_NONE);
       m_queue.push_back(r);
       m_alloc_expected.push_back(ctx);
@@ -694,10 +694,10 @@ module tb_mbf_seq #(
     timestamp_t ts;
     int gaps;
     @(posedge clk);
-    gaps = $urandom_range(0, 255);
+    gaps = $urandom_range(0, 2 ** GAP_COUNT_W - 1);
     tx_trigger <= 1'b1;
     tx_desc    <= tx_desc_t'(desc);
-    gap_count  <= 8'(gaps);
+    gap_count  <= GAP_COUNT_W'(gaps);
     @(negedge clk);
     ts = sample_count;
     if (m_enable) model_trigger(desc, ts, gaps);
@@ -721,7 +721,7 @@ module tb_mbf_seq #(
     for (int n = 1; n <= length; n++) begin
       @(posedge clk);
       adc_valid  <= 1'b0;
-      gap_count  <= 8'(prior + ((counted && (n > 1)) ? 1 : 0));
+      gap_count  <= GAP_COUNT_W'(prior + ((counted && (n > 1)) ? 1 : 0));
       tx_trigger <= (k < low_cycles.size()) && (low_cycles[k] == n);
       if ((k < low_cycles.size()) && (low_cycles[k] == n)) begin
         tx_desc <= tx_desc_t'(descs[k]);
@@ -737,15 +737,52 @@ module tb_mbf_seq #(
     check_tail();
   endtask
 
+  // One line waits in the firing queue while the given number of ADC gaps of
+  // one low cycle each begin, counted as the conditioning unit counts them.
+  // The count starts just below a multiple of 256, so a count kept in eight
+  // bits would come back to the line's own count after 256 gaps.
+  task automatic fire_across_gaps(int desc, int gaps);
+    int start;
+    start = ($urandom_range(0, 2 ** (GAP_COUNT_W - 8) - 1) << 8) | 8'hFE;
+    @(posedge clk);
+    tx_trigger <= 1'b1;
+    tx_desc    <= tx_desc_t'(desc);
+    gap_count  <= GAP_COUNT_W'(start);
+    @(negedge clk);
+    if (m_enable) model_trigger(desc, sample_count, start);
+    @(posedge clk);
+    tx_trigger <= 1'b0;
+    repeat (DECIDE_CYCLES) @(posedge clk);
+    for (int g = 1; g <= gaps; g++) begin
+      adc_valid <= 1'b0;
+      @(posedge clk);
+      adc_valid <= 1'b1;
+      gap_count <= GAP_COUNT_W'(start + g);
+      @(posedge clk);
+    end
+    @(negedge clk);
+    if (!req_valid) fail("line across gaps not queued");
+    else if (int'(GAP_COUNT_W'(gap_count - req.adc_gaps)) != gaps) begin
+      fail($sformatf(
+           "line across %0d gaps carries gap count %0d against %0d, a difference of %0d",
+           gaps,
+           req.adc_gaps,
+           gap_count,
+           GAP_COUNT_W'(gap_count - req.adc_gaps)
+           ));
+    end
+    pop_one();
+  endtask
+
   // Triggers spacing cycles apart, each modelled in the cycle it arrives
   task automatic fire_burst(int descs[$], int spacing);
     foreach (descs[i]) begin
       int gaps;
-      gaps = $urandom_range(0, 255);
+      gaps = $urandom_range(0, 2 ** GAP_COUNT_W - 1);
       @(posedge clk);
       tx_trigger <= 1'b1;
       tx_desc    <= tx_desc_t'(descs[i]);
-      gap_count  <= 8'(gaps);
+      gap_count  <= GAP_COUNT_W'(gaps);
       @(negedge clk);
       if (m_enable) model_trigger(descs[i], sample_count, gaps);
       if (spacing > 1) begin
@@ -916,11 +953,11 @@ module tb_mbf_seq #(
       int gaps;
       desc = ($urandom_range(0, 9) < 8) ? table_model[m_active[TABLE_LINE]][m_walk].desc :
           $urandom_range(0, 255);
-      gaps = $urandom_range(0, 255);
+      gaps = $urandom_range(0, 2 ** GAP_COUNT_W - 1);
       @(posedge clk);
       tx_trigger <= 1'b1;
       tx_desc    <= tx_desc_t'(desc);
-      gap_count  <= 8'(gaps);
+      gap_count  <= GAP_COUNT_W'(gaps);
       @(negedge clk);
       ts = sample_count;
       model_trigger(desc, ts, gaps);
@@ -1046,6 +1083,15 @@ module tb_mbf_seq #(
     fire_gap('{13}, 1, '{1});
     drain();
     fire_gap('{10, 11}, 5, '{2, 4});
+    fire(12);
+    fire(13);
+    drain();
+
+    // ------------------------------------------------------------------------
+    // Exactly 256 and 257 gaps across one queued line
+    // ------------------------------------------------------------------------
+    fire_across_gaps(10, 256);
+    fire_across_gaps(11, 257);
     fire(12);
     fire(13);
     drain();
