@@ -211,11 +211,29 @@ specification, case E3), so the refusal rests on registered state. The
 assertion ``a_walk_write_idle`` of ``mbf_regs`` checks that no walk setting
 is written after a setup cycle with the flag high.
 
-Assertions at the end of ``mbf_seq`` check the intake. It never holds more
-than 20 entries, a decision is made only while a trigger waits, the read and
-write pointers agree with the count and never reach the unused codes of
-their width, triggers are decided in arrival order, and a trigger that finds
-the intake full is counted behind the newest entry.
+Assertions at the end of ``mbf_seq_intake`` check the intake. It never holds
+more than 20 entries, a decision is made only while a trigger waits, the
+read and write pointers agree with the count and never reach the unused
+codes of their width, triggers are decided in arrival order, and a trigger
+that finds the intake full is counted behind the newest entry.
+
+The sequencer is built from four modules under ``mbf_seq``, which only wires
+them together. The table below lists them.
+
+=====================  ======================================================
+Module                 Contents
+=====================  ======================================================
+``mbf_seq_intake``     Intake queue of 20 triggers with the count of
+                       undecided triggers behind each entry, and its head
+                       register
+``mbf_seq_walk``       Walk position, stream of word 0 ahead of the
+                       decisions, restart targets and the read port
+``mbf_seq_decide``     Entry checks, decision, group places, BUSY runs, the
+                       context of a new line or token and the line events
+``mbf_seq_queue``      Four-entry firing queue and its head register
+=====================  ======================================================
+
+The types that cross between them are declared in ``mbf_seq_pkg``.
 
 2.5 Back-end latency
 --------------------

@@ -1,11 +1,16 @@
 rtl/mbf_pkg.sv
 rtl/mbf_delay_pkg.sv
 rtl/mbf_dma_pkg.sv
+rtl/mbf_seq_pkg.sv
 rtl/mbf_ram_sp.sv
 rtl/mbf_ram_tp.sv
 rtl/mbf_regs_ram.sv
 rtl/mbf_regs_coef.sv
 rtl/mbf_regs.sv
+rtl/mbf_seq_intake.sv
+rtl/mbf_seq_walk.sv
+rtl/mbf_seq_decide.sv
+rtl/mbf_seq_queue.sv
 rtl/mbf_seq.sv
 rtl/mbf_lctx.sv
 rtl/mbf_cond.sv

@@ -150,7 +150,7 @@ module mbf_seq_formal
       .i_sample_count        (i_sample_count),
       .i_gap_count           (i_gap_count),
       .i_decide              (decide),
-      .i_carry               (u_dut.carry),
+      .i_carry               (u_dut.u_decide.carry),
       .i_free_valid          (i_free_valid),
       .i_alloc               (alloc),
       .i_alloc_tag           (i_free_tag),
@@ -231,45 +231,45 @@ module mbf_seq_formal
   // number equal the model's
   always_comb begin
     if (check) begin
-      h_intake_count : assert (u_dut.intake_count_r == intake_count);
+      h_intake_count : assert (u_dut.u_intake.intake_count_r == intake_count);
       h_intake_bound : assert (intake_count <= 5'(INTAKE_DEPTH));
       h_queue_bound : assert (model_count <= 3'd4);
-      h_queue_count : assert (u_dut.queue_count_r == model_count);
-      h_seq : assert (u_dut.seq_r == accepted);
-      h_rejects : assert (u_dut.tail_ctx_r.rejects == rejects);
+      h_queue_count : assert (u_dut.u_queue.queue_count_r == model_count);
+      h_seq : assert (u_dut.u_decide.seq_r == accepted);
+      h_rejects : assert (u_dut.u_decide.tail_ctx_r.rejects == rejects);
       h_reject_timestamp :
-      assert ((rejects == '0) || (u_dut.tail_ctx_r.reject_timestamp == reject_timestamp));
+      assert ((rejects == '0) || (u_dut.u_decide.tail_ctx_r.reject_timestamp == reject_timestamp));
       h_own : assert (u_dut.own_r.count == own_count);
       h_own_timestamp : assert ((own_count == '0) || (u_dut.own_r.timestamp == own_timestamp));
       h_own_empty : assert ((own_count == '0) || (model_count == '0));
-      h_item : assert (u_dut.tail_item_r == item);
-      h_item_tag : assert (!item || (u_dut.tail_tag_r == item_tag));
-      h_item_count : assert (!item || (u_dut.item_count_r == item_count));
+      h_item : assert (u_dut.u_decide.tail_item_r == item);
+      h_item_tag : assert (!item || (u_dut.u_decide.tail_tag_r == item_tag));
+      h_item_count : assert (!item || (u_dut.u_decide.item_count_r == item_count));
       h_item_run : assert (!item || (rejects == '0));
       h_intake_wr :
-      assert (u_dut.intake_wr_r
-              == INTAKE_PTR_W'(u_dut.intake_rd_r + intake_count[INTAKE_PTR_W-1:0]));
-      h_queue_wr : assert (u_dut.queue_wr_r == 2'(u_dut.queue_rd_r + model_count[1:0]));
-      h_req_valid : assert (u_dut.req_valid_r == (model_count != '0));
+      assert (u_dut.u_intake.intake_wr_r
+              == INTAKE_PTR_W'(u_dut.u_intake.intake_rd_r + intake_count[INTAKE_PTR_W-1:0]));
+      h_queue_wr : assert (u_dut.u_queue.queue_wr_r == 2'(u_dut.u_queue.queue_rd_r + model_count[1:0]));
+      h_req_valid : assert (u_dut.u_queue.req_valid_r == (model_count != '0));
       h_head :
-      assert ((intake_count == '0) || ((u_dut.head_r == u_dut.intake_r[u_dut.intake_rd_r])
-              && (u_dut.head_overflow_r.count == u_dut.overflow_r[u_dut.intake_rd_r].count)
-              && ((u_dut.head_overflow_r.count == '0)
-                  || (u_dut.head_overflow_r.timestamp
-                      == u_dut.overflow_r[u_dut.intake_rd_r].timestamp))));
-      h_req : assert ((model_count == '0) || (u_dut.req_r == u_dut.queue_r[u_dut.queue_rd_r]));
+      assert ((intake_count == '0) || ((u_dut.u_intake.head_r == u_dut.u_intake.intake_r[u_dut.u_intake.intake_rd_r])
+              && (u_dut.u_intake.head_overflow_r.count == u_dut.u_intake.overflow_r[u_dut.u_intake.intake_rd_r].count)
+              && ((u_dut.u_intake.head_overflow_r.count == '0)
+                  || (u_dut.u_intake.head_overflow_r.timestamp
+                      == u_dut.u_intake.overflow_r[u_dut.u_intake.intake_rd_r].timestamp))));
+      h_req : assert ((model_count == '0) || (u_dut.u_queue.req_r == u_dut.u_queue.queue_r[u_dut.u_queue.queue_rd_r]));
     end
   end
 
   for (genvar e = 0; e < INTAKE_DEPTH; e++) begin : g_entry
     always_comb begin
       if (check && (e < int'(intake_count))) begin
-        assert (u_dut.intake_r[INTAKE_PTR_W'(u_dut.intake_rd_r+e)] == {
+        assert (u_dut.u_intake.intake_r[INTAKE_PTR_W'(u_dut.u_intake.intake_rd_r+e)] == {
           u_shadow.intake_r[e].desc, u_shadow.intake_r[e].timestamp, u_shadow.intake_r[e].gaps
         });
-        assert (u_dut.overflow_r[INTAKE_PTR_W'(u_dut.intake_rd_r+e)].count == u_shadow.intake_r[e].behind);
+        assert (u_dut.u_intake.overflow_r[INTAKE_PTR_W'(u_dut.u_intake.intake_rd_r+e)].count == u_shadow.intake_r[e].behind);
         assert ((u_shadow.intake_r[e].behind == '0)
-                || (u_dut.overflow_r[INTAKE_PTR_W'(u_dut.intake_rd_r+e)].timestamp
+                || (u_dut.u_intake.overflow_r[INTAKE_PTR_W'(u_dut.u_intake.intake_rd_r+e)].timestamp
                     == u_shadow.intake_r[e].behind_timestamp));
       end
     end
@@ -278,7 +278,7 @@ module mbf_seq_formal
   for (genvar e = 0; e < 4; e++) begin : g_queue
     always_comb begin
       if (check && (e < int'(model_count))) begin
-        assert (u_dut.queue_r[2'(u_dut.queue_rd_r+e)] == u_shadow.queue_r[e]);
+        assert (u_dut.u_queue.queue_r[2'(u_dut.u_queue.queue_rd_r+e)] == u_shadow.queue_r[e]);
       end
     end
   end
@@ -289,7 +289,7 @@ module mbf_seq_formal
   // frame length the stream was built with.
   // --------------------------------------------------------------------------
   function automatic line_index_t walk_following(line_index_t position);
-    if ((LINE_INDEX_W + 1)'(position) + 1'b1 >= u_dut.frame_length_r) begin
+    if ((LINE_INDEX_W + 1)'(position) + 1'b1 >= u_dut.u_walk.frame_length_r) begin
       return '0;
     end
     return position + 1'b1;
@@ -302,13 +302,13 @@ module mbf_seq_formal
   always_comb begin
     line_index_t candidates[4];
     logic        present   [4];
-    candidates   = '{u_dut.buffer_index_r[0], u_dut.buffer_index_r[1],
-                     u_dut.flight_index_r[1], u_dut.flight_index_r[0]};
-    present      = '{u_dut.buffer_valid_r[0], u_dut.buffer_valid_r[1],
-                     u_dut.flight_valid_r[1], u_dut.flight_valid_r[0]};
+    candidates   = '{u_dut.u_walk.buffer_index_r[0], u_dut.u_walk.buffer_index_r[1],
+                     u_dut.u_walk.flight_index_r[1], u_dut.u_walk.flight_index_r[0]};
+    present      = '{u_dut.u_walk.buffer_valid_r[0], u_dut.u_walk.buffer_valid_r[1],
+                     u_dut.u_walk.flight_valid_r[1], u_dut.u_walk.flight_valid_r[0]};
     stream_valid = '0;
     stream_index = '0;
-    stream_fetch = u_dut.walk_r;
+    stream_fetch = u_dut.u_walk.walk_r;
     for (int c = 0; c < 4; c++) begin
       if (present[c]) begin
         if (stream_valid[0]) begin
@@ -338,7 +338,7 @@ module mbf_seq_formal
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || decide || (intake_count == '0) || i_seq_lt_written || i_walk_we
-        || u_dut.frame_changed || (seq_lt_req && !i_seq_lt_gnt) || i_seq_yield || run_push) begin
+        || u_dut.u_walk.frame_changed || (seq_lt_req && !i_seq_lt_gnt) || i_seq_yield || run_push) begin
       decide_wait_r <= '0;
     end else if (decide_wait_r != 2'd3) begin
       decide_wait_r <= decide_wait_r + 1'b1;
@@ -374,15 +374,15 @@ module mbf_seq_formal
       a_track_offered : assert (!tracked_r || req_valid);
       a_track_bound : assert (!tracked_r || (ready_wait_r <= 3'd3));
       h_fetch_first :
-      assert ((decide_wait_r != 2'd1) || u_dut.head_valid || u_dut.flight_valid_r[0]
+      assert ((decide_wait_r != 2'd1) || u_dut.u_walk.head_valid || u_dut.u_walk.flight_valid_r[0]
               || (u_dut.o_seq_lt_req && i_seq_lt_gnt));
-      h_fetch_second : assert ((decide_wait_r != 2'd2) || u_dut.head_valid);
-      h_stream_owned : assert (u_dut.owned <= 3'd2);
-      h_stream_order : assert (!u_dut.buffer_valid_r[1] || u_dut.buffer_valid_r[0]);
-      h_stream_walk : assert (!stream_valid[0] || (stream_index[0] == u_dut.walk_r));
+      h_fetch_second : assert ((decide_wait_r != 2'd2) || u_dut.u_walk.head_valid);
+      h_stream_owned : assert (u_dut.u_walk.owned <= 3'd2);
+      h_stream_order : assert (!u_dut.u_walk.buffer_valid_r[1] || u_dut.u_walk.buffer_valid_r[0]);
+      h_stream_walk : assert (!stream_valid[0] || (stream_index[0] == u_dut.u_walk.walk_r));
       h_stream_next :
       assert (!stream_valid[1] || (stream_index[1] == walk_following(stream_index[0])));
-      h_stream_fetch : assert (u_dut.fetch_r == stream_fetch);
+      h_stream_fetch : assert (u_dut.u_walk.fetch_r == stream_fetch);
       h_stream_gap : assert (!stream_valid[1] || stream_valid[0]);
       h_track_ahead : assert (!tracked_r || (ahead_r < queue_count));
       h_track_wait : assert (!tracked_r || ((4'(ready_wait_r) + 4'(ahead_r)) <= 4'd3));
@@ -495,20 +495,20 @@ module mbf_seq_formal
     logic [5:0] debt;
 
     for (genvar w = 0; w < 2; w++) begin : g_kept
-      assign kept[w] = u_dut.restart_valid_r[w]
-          && (u_dut.restart_index_r[w] == u_dut.restart_target[w]);
+      assign kept[w] = u_dut.u_walk.restart_valid_r[w]
+          && (u_dut.u_walk.restart_index_r[w] == u_dut.u_walk.restart_target[w]);
     end
 
-    assign settled[0] = kept[0] || (u_dut.walk_r == u_dut.restart_position) || (u_dut.walk_r == '0);
-    assign settled[1] = kept[1] || (u_dut.walk_r == u_dut.restart_second);
-    assign stream_debt = (u_dut.owned >= 3'd2) ? 3'd0 : 3'd2 - u_dut.owned;
+    assign settled[0] = kept[0] || (u_dut.u_walk.walk_r == u_dut.u_walk.restart_position) || (u_dut.u_walk.walk_r == '0);
+    assign settled[1] = kept[1] || (u_dut.u_walk.walk_r == u_dut.u_walk.restart_second);
+    assign stream_debt = (u_dut.u_walk.owned >= 3'd2) ? 3'd0 : 3'd2 - u_dut.u_walk.owned;
 
     always_comb begin
       case (settled)
         2'b11: restart_debt = 3'd0;
         2'b01:
-        restart_debt = ((u_dut.walk_r == u_dut.restart_position) && (u_dut.owned == 3'd1)
-                        && u_dut.head_valid) ? 3'd0 : 3'd1;
+        restart_debt = ((u_dut.u_walk.walk_r == u_dut.u_walk.restart_position) && (u_dut.u_walk.owned == 3'd1)
+                        && u_dut.u_walk.head_valid) ? 3'd0 : 3'd1;
         2'b10: restart_debt = 3'd2;
         default: restart_debt = 3'd3;
       endcase

@@ -37,15 +37,20 @@ drained: smtbmc bitwuzla
 spaced: abc pdr
 
 [script]
-order: read_slang -D SYNTHESIS --top mbf_seq_formal mbf_pkg.sv mbf_seq.sv mbf_seq_shadow.sv mbf_seq_formal.sv
-burst: read_slang -D SYNTHESIS -G LOSSLESS=1 --top mbf_seq_formal mbf_pkg.sv mbf_seq.sv mbf_seq_shadow.sv mbf_seq_formal.sv
-drained: read_slang -D SYNTHESIS -G LOSSLESS=1 -G DRAINED_WRITES=1 --top mbf_seq_formal mbf_pkg.sv mbf_seq.sv mbf_seq_shadow.sv mbf_seq_formal.sv
-spaced: read_slang -D SYNTHESIS -G LOSSLESS=1 -G SPACED=1 --top mbf_seq_formal mbf_pkg.sv mbf_seq.sv mbf_seq_shadow.sv mbf_seq_formal.sv
+order: read_slang -D SYNTHESIS --top mbf_seq_formal mbf_pkg.sv mbf_seq_pkg.sv mbf_seq_intake.sv mbf_seq_walk.sv mbf_seq_decide.sv mbf_seq_queue.sv mbf_seq.sv mbf_seq_shadow.sv mbf_seq_formal.sv
+burst: read_slang -D SYNTHESIS -G LOSSLESS=1 --top mbf_seq_formal mbf_pkg.sv mbf_seq_pkg.sv mbf_seq_intake.sv mbf_seq_walk.sv mbf_seq_decide.sv mbf_seq_queue.sv mbf_seq.sv mbf_seq_shadow.sv mbf_seq_formal.sv
+drained: read_slang -D SYNTHESIS -G LOSSLESS=1 -G DRAINED_WRITES=1 --top mbf_seq_formal mbf_pkg.sv mbf_seq_pkg.sv mbf_seq_intake.sv mbf_seq_walk.sv mbf_seq_decide.sv mbf_seq_queue.sv mbf_seq.sv mbf_seq_shadow.sv mbf_seq_formal.sv
+spaced: read_slang -D SYNTHESIS -G LOSSLESS=1 -G SPACED=1 --top mbf_seq_formal mbf_pkg.sv mbf_seq_pkg.sv mbf_seq_intake.sv mbf_seq_walk.sv mbf_seq_decide.sv mbf_seq_queue.sv mbf_seq.sv mbf_seq_shadow.sv mbf_seq_formal.sv
 prep -top mbf_seq_formal
 spaced: chformal -assert -remove t:$check n:g_lossless.g_spaced_check.a_spaced_wait %d
 
 [files]
 ../../../rtl/mbf_pkg.sv
+../../../rtl/mbf_seq_pkg.sv
+../../../rtl/mbf_seq_intake.sv
+../../../rtl/mbf_seq_walk.sv
+../../../rtl/mbf_seq_decide.sv
+../../../rtl/mbf_seq_queue.sv
 ../../../rtl/mbf_seq.sv
 mbf_seq_shadow.sv
 mbf_seq_formal.sv

@@ -119,14 +119,14 @@ module tb_mbf_seq_checker;
       .i_trigger_lost  (trigger_lost),
       .i_queue_count   (queue_count),
       .i_decide        (u_dut.decide),
-      .i_frame_changed (u_dut.frame_changed),
-      .i_carry         (u_dut.carry),
+      .i_frame_changed (u_dut.u_walk.frame_changed),
+      .i_carry         (u_dut.u_decide.carry),
       .i_walk_pos      (walk_pos),
-      .i_stream_owned  (u_dut.owned),
-      .i_stream_head   (u_dut.head_valid),
-      .i_restart_valid (u_dut.restart_valid_r),
-      .i_restart_index (u_dut.restart_index_r),
-      .i_restart_target(u_dut.restart_target),
+      .i_stream_owned  (u_dut.u_walk.owned),
+      .i_stream_head   (u_dut.u_walk.head_valid),
+      .i_restart_valid (u_dut.u_walk.restart_valid_r),
+      .i_restart_index (u_dut.u_walk.restart_index_r),
+      .i_restart_target(u_dut.u_walk.restart_target),
       .i_track         (track),
       .i_lossless      (lossless),
       .i_spaced        (spaced)
@@ -174,7 +174,7 @@ module tb_mbf_seq_checker;
       sample_count <= sample_count + 1'b1;
       accepts += int'(alloc);
       tokens += int'(alloc && (alloc_ctx.cause != DROP_NONE));
-      busy_runs += int'(alloc && (u_dut.tail_ctx_r.rejects != '0));
+      busy_runs += int'(alloc && (u_dut.u_decide.tail_ctx_r.rejects != '0));
       saturated_runs += int'(!alloc && (alloc_ctx.rejects == '1));
       losses += int'(trigger_lost);
       run_items += int'(alloc && (alloc_ctx.cause == DROP_BUSY));
@@ -292,7 +292,7 @@ module tb_mbf_seq_checker;
   initial begin
     // Losses are part of the stimulus here, so the sequencer's own loss
     // assertions are off and the checker compares the loss flag instead
-    $assertoff(0, u_dut.a_trigger_recorded);
+    $assertoff(0, u_dut.u_decide.a_trigger_recorded);
 
     rst_n            = 1'b0;
     cfg              = '0;

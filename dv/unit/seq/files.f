@@ -1,4 +1,5 @@
 rtl/mbf_pkg.sv
+rtl/mbf_seq_pkg.sv
 rtl/mbf_ram_sp.sv
 dv/models/mbf_sram_1p_model.sv
 dv/models/RM_IHPSG13_1P_512x64_c2_bm_bist.sv
@@ -8,5 +9,9 @@ rtl/mbf_regs_ram.sv
 rtl/mbf_regs_coef.sv
 rtl/mbf_regs.sv
 rtl/mbf_lctx.sv
+rtl/mbf_seq_intake.sv
+rtl/mbf_seq_walk.sv
+rtl/mbf_seq_decide.sv
+rtl/mbf_seq_queue.sv
 rtl/mbf_seq.sv
 dv/unit/seq/tb_mbf_seq.sv
