@@ -269,6 +269,20 @@ module mbf_seq_checker
   a_spaced_wait :
   assert property (p_spaced_wait);
 
+  // Lemmas of the spaced proof
+  property p_spaced_own;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_lossless || !i_spaced) own_count == '0;
+  endproperty
+  a_spaced_own :
+  assert property (p_spaced_own);
+
+  property p_spaced_three;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_lossless || !i_spaced)
+    (intake_count <= 5'd3) && ((intake_count != 5'd3) || $past(i_tx_trigger && i_enable));
+  endproperty
+  a_spaced_three :
+  assert property (p_spaced_three);
+
   // --------------------------------------------------------------------------
   // Missed decisions ahead, while every walk and frame length write since
   // reset has found the intake drained

@@ -460,11 +460,17 @@ module mbf_seq_formal
       end
     end
 
-    // Fewer than three waiting triggers also leave room in the shipped intake
+    // Fewer than three waiting triggers also leave room in the shipped intake.
+    // The lemmas close the induction at k = 6: the sequencer never holds a
+    // BUSY run under these rules, and a third trigger waits only in the cycle
+    // after a trigger was taken.
     if (SPACED) begin : g_spaced_check
       always_comb begin
         if (check) begin
           a_spaced_wait : assert (!(i_tx_trigger && i_cfg.enable) || (intake_count < 5'd3));
+          h_spaced_own : assert (own_count == '0);
+          h_spaced_count : assert (intake_count <= 5'd3);
+          h_spaced_three : assert ((intake_count != 5'd3) || g_spaced.taken_r);
         end
       end
     end

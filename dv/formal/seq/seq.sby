@@ -13,7 +13,8 @@
 #           a register bus that ends a transfer at most every second cycle,
 #           with WALK_POS and FRAME_LEN written while triggers wait: fewer
 #           than three triggers wait at each trigger, so every trigger is
-#           decided, unbounded by PDR
+#           decided, together with every other property of the harness and
+#           the lemmas of the spaced rules, unbounded by k-induction (k = 6)
 
 [tasks]
 order
@@ -29,12 +30,13 @@ burst: depth 8
 drained: mode prove
 drained: depth 2
 spaced: mode prove
+spaced: depth 6
 
 [engines]
 order: smtbmc bitwuzla
 burst: smtbmc bitwuzla
 drained: smtbmc bitwuzla
-spaced: abc pdr
+spaced: smtbmc bitwuzla
 
 [script]
 order: read_slang -D SYNTHESIS --top mbf_seq_formal mbf_pkg.sv mbf_seq_pkg.sv mbf_seq_intake.sv mbf_seq_walk.sv mbf_seq_decide.sv mbf_seq_queue.sv mbf_seq.sv mbf_seq_shadow.sv mbf_seq_formal.sv
@@ -42,7 +44,6 @@ burst: read_slang -D SYNTHESIS -G LOSSLESS=1 --top mbf_seq_formal mbf_pkg.sv mbf
 drained: read_slang -D SYNTHESIS -G LOSSLESS=1 -G DRAINED_WRITES=1 --top mbf_seq_formal mbf_pkg.sv mbf_seq_pkg.sv mbf_seq_intake.sv mbf_seq_walk.sv mbf_seq_decide.sv mbf_seq_queue.sv mbf_seq.sv mbf_seq_shadow.sv mbf_seq_formal.sv
 spaced: read_slang -D SYNTHESIS -G LOSSLESS=1 -G SPACED=1 --top mbf_seq_formal mbf_pkg.sv mbf_seq_pkg.sv mbf_seq_intake.sv mbf_seq_walk.sv mbf_seq_decide.sv mbf_seq_queue.sv mbf_seq.sv mbf_seq_shadow.sv mbf_seq_formal.sv
 prep -top mbf_seq_formal
-spaced: chformal -assert -remove t:$check n:g_lossless.g_spaced_check.a_spaced_wait %d
 
 [files]
 ../../../rtl/mbf_pkg.sv
