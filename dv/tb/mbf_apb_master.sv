@@ -39,6 +39,7 @@ module mbf_apb_master
     logic [APB_DATA_W-1:0] data;
     bit                    error;
     int                    wait_states;
+    bit                    aborted;
   } response_t;
 
   request_t  requests             [$];
@@ -47,7 +48,13 @@ module mbf_apb_master
   int        slverr_count = 0;
   int        mismatch_count = 0;
   int        last_wait_states = 0;
+  int        aborted_count = 0;
   bit        quiet = 1'b0;
+  // Off by default, so older tests keep a transfer alive across a reset.
+  // With it set, the master takes the block's reset at the edge that samples
+  // it, ends the transfer in flight and starts no setup phase until reset is
+  // sampled high.
+  bit        own_reset = 1'b0;
 
   typedef enum int {
     BUS_IDLE,
@@ -76,60 +83,76 @@ module mbf_apb_master
   // in the first cycle after reset ends and the DUT outputs are sampled
   // before the edge.
   always @(posedge i_clk) begin
-    case (state)
-      BUS_IDLE, BUS_ACCESS: begin
-        if (state == BUS_ACCESS) begin
-          if (i_pready === 1'b1) begin
-            response_t response;
-            response.data = i_prdata;
-            response.error = (i_pslverr === 1'b1);
-            response.wait_states = wait_count;
-            if (i_pslverr === 1'bx || (!current.write && $isunknown(
-                    i_prdata
-                ) && i_pslverr !== 1'b1)) begin
-              tb_error($sformatf("APB: unknown PSLVERR or PRDATA at address 0x%05h", current.addr));
+    if (own_reset && i_rst_n !== 1'b1) begin
+      if (state != BUS_IDLE) begin
+        response_t response;
+        response.data = '0;
+        response.error = 1'b0;
+        response.wait_states = wait_count;
+        response.aborted = 1'b1;
+        responses.push_back(response);
+        aborted_count++;
+      end
+      o_psel    <= 1'b0;
+      o_penable <= 1'b0;
+      state = BUS_IDLE;
+    end else begin
+      case (state)
+        BUS_IDLE, BUS_ACCESS: begin
+          if (state == BUS_ACCESS) begin
+            if (i_pready === 1'b1) begin
+              response_t response;
+              response.data = i_prdata;
+              response.error = (i_pslverr === 1'b1);
+              response.wait_states = wait_count;
+              response.aborted = 1'b0;
+              if (i_pslverr === 1'bx || (!current.write && $isunknown(
+                      i_prdata
+                  ) && i_pslverr !== 1'b1)) begin
+                tb_error($sformatf("APB: unknown PSLVERR or PRDATA at address 0x%05h", current.addr));
+              end
+              if (current.checked) check_response(current, response);
+              responses.push_back(response);
+              transfer_count++;
+            end else begin
+              if (i_pready !== 1'b0)
+                tb_error($sformatf("APB: PREADY unknown at address 0x%05h", current.addr));
+              wait_count++;
+              if (wait_count > TIMEOUT_CYCLES) begin
+                $fatal(1, "APB: no PREADY after %0d cycles at address 0x%05h", TIMEOUT_CYCLES,
+                       current.addr);
+              end
             end
-            if (current.checked) check_response(current, response);
-            responses.push_back(response);
-            transfer_count++;
-          end else begin
-            if (i_pready !== 1'b0)
-              tb_error($sformatf("APB: PREADY unknown at address 0x%05h", current.addr));
-            wait_count++;
-            if (wait_count > TIMEOUT_CYCLES) begin
-              $fatal(1, "APB: no PREADY after %0d cycles at address 0x%05h", TIMEOUT_CYCLES,
-                     current.addr);
+          end
+
+          if (state == BUS_IDLE || i_pready === 1'b1) begin
+            if (requests.size() > 0) begin
+              current = requests.pop_front();
+              o_psel    <= 1'b1;
+              o_penable <= 1'b0;
+              o_pwrite  <= current.write;
+              o_paddr   <= current.addr;
+              o_pwdata  <= current.write ? current.data : '0;
+              o_pstrb   <= current.write ? current.strb : 4'h0;
+              o_pprot   <= 3'b000;
+              wait_count = 0;
+              state = BUS_SETUP;
+            end else begin
+              o_psel    <= 1'b0;
+              o_penable <= 1'b0;
+              state = BUS_IDLE;
             end
           end
         end
 
-        if (state == BUS_IDLE || i_pready === 1'b1) begin
-          if (requests.size() > 0) begin
-            current = requests.pop_front();
-            o_psel    <= 1'b1;
-            o_penable <= 1'b0;
-            o_pwrite  <= current.write;
-            o_paddr   <= current.addr;
-            o_pwdata  <= current.write ? current.data : '0;
-            o_pstrb   <= current.write ? current.strb : 4'h0;
-            o_pprot   <= 3'b000;
-            wait_count = 0;
-            state = BUS_SETUP;
-          end else begin
-            o_psel    <= 1'b0;
-            o_penable <= 1'b0;
-            state = BUS_IDLE;
-          end
+        BUS_SETUP: begin
+          o_penable <= 1'b1;
+          state = BUS_ACCESS;
         end
-      end
 
-      BUS_SETUP: begin
-        o_penable <= 1'b1;
-        state = BUS_ACCESS;
-      end
-
-      default: state = BUS_IDLE;
-    endcase
+        default: state = BUS_IDLE;
+      endcase
+    end
   end
 
   // Outcome check of a blocking transfer
@@ -212,11 +235,18 @@ module mbf_apb_master
   endfunction
 
   task automatic apb_collect(output logic [APB_DATA_W-1:0] data, output bit error);
+    bit aborted;
+    apb_collect_status(data, error, aborted);
+  endtask
+
+  task automatic apb_collect_status(output logic [APB_DATA_W-1:0] data, output bit error,
+                                    output bit aborted);
     response_t response;
     while (responses.size() == 0) @(posedge i_clk);
     response = responses.pop_front();
     data = response.data;
     error = response.error;
+    aborted = response.aborted;
   endtask
 
   function automatic bit idle();
@@ -226,6 +256,10 @@ module mbf_apb_master
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
+  // A transfer ended by the master's own reset leaves its phase early
+  logic reset_ended = 1'b0;
+  always @(posedge i_clk) reset_ended <= own_reset && i_rst_n !== 1'b1;
+
   // The master's own rules are checked too, because the tests time accesses
   // against reset and rely on clean setup and access phases.
   property p_enable_needs_select;
@@ -236,14 +270,14 @@ module mbf_apb_master
   else tb_error("APB: PENABLE without PSEL");
 
   property p_setup_then_access;
-    @(posedge i_clk) (o_psel && !o_penable) |=> (o_psel && o_penable);
+    @(posedge i_clk) (o_psel && !o_penable) |=> (o_psel && o_penable) || reset_ended;
   endproperty
   a_setup_then_access :
   assert property (p_setup_then_access)
   else tb_error("APB: setup phase not followed by access phase");
 
   property p_stable_while_waiting;
-    @(posedge i_clk) (o_psel && o_penable && !i_pready) |=> (o_psel && o_penable && $stable(
+    @(posedge i_clk) (o_psel && o_penable && !i_pready) |=> reset_ended || (o_psel && o_penable && $stable(
         o_paddr
     ) && $stable(
         o_pwrite

@@ -50,6 +50,11 @@ module mbf_axi_slave_mem
   int                    error_addr_count = 0;
   bit                    quiet = 1'b1;
   int                    response_jitter = 0;
+  // A slave that takes the reset through a register, as the block does,
+  // still shows its ready and BVALID of normal operation in the cycle that
+  // starts at the first edge sampling reset low.
+  bit                    late_reset = 1'b0;
+  bit                    hold_responses = 1'b0;
 
   // Errors aimed at one line by its trigger timestamp, decided when the last
   // beat of a burst is in. A data rule counts the line's bursts from 0.
@@ -224,10 +229,16 @@ module mbf_axi_slave_mem
   // --------------------------------------------------------------------------
   // Channel process
   // --------------------------------------------------------------------------
+  logic rst_sampled_n = 1'b1;
+  logic in_reset;
+
+  always_comb in_reset = late_reset ? !rst_sampled_n : !i_rst_n;
+
   always @(posedge i_clk) begin
     cycle++;
+    rst_sampled_n <= i_rst_n;
 
-    if (!i_rst_n && keep_responses) begin
+    if (in_reset && keep_responses) begin
       // A slave outside the block's reset still owes its responses, and
       // presents them from the first cycle after reset
       bursts.delete();
@@ -237,7 +248,7 @@ module mbf_axi_slave_mem
       o_awready <= 1'b0;
       o_wready  <= 1'b0;
       o_bvalid  <= 1'b0;
-    end else if (!i_rst_n) begin
+    end else if (in_reset) begin
       flush();
       o_awready <= 1'b0;
       o_wready  <= 1'b0;
@@ -320,7 +331,8 @@ module mbf_axi_slave_mem
         void'(pending.pop_front());
         outstanding--;
       end
-      if (pending.size() > 0 && pending[0].due <= cycle && !(o_bvalid && !i_bready)) begin
+      if (pending.size() > 0 && pending[0].due <= cycle && !hold_responses &&
+          !(o_bvalid && !i_bready)) begin
         o_bvalid <= 1'b1;
         o_bid    <= pending[0].id;
         o_bresp  <= pending[0].resp;
@@ -385,12 +397,16 @@ module mbf_axi_slave_mem
   assert property (p_w_held)
   else tb_error("AXI: W dropped or changed before WREADY");
 
+  // A slave with a late reset drops BVALID at the edge after the first one
+  // that samples reset low, which can already sample it high again
   property p_b_held;
     @(posedge i_clk) disable iff (!i_rst_n) (o_bvalid && !i_bready) |=> (o_bvalid && $stable(
         o_bid
     ) && $stable(
         o_bresp
-    ));
+    )) || $past(
+        in_reset
+    );
   endproperty
   a_b_held :
   assert property (p_b_held)
