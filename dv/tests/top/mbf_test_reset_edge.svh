@@ -6,6 +6,8 @@ localparam int EDGE_WAIT_LIMIT = 2000;
 localparam logic [31:0] EDGE_RING_BASE = 32'h2000_0000;
 localparam logic [31:0] EDGE_COND = 32'h0000_0007;
 
+localparam int EDGE_HELD_ACCESS[6] = '{2, 3, 5, 9, 17, 33};
+
 // Edges that sample the reset port low, 1 for the shortest complete reset
 int edge_low_edges = 3;
 
@@ -132,6 +134,59 @@ task automatic edge_apb_transfer(string kind, bit write, logic [APB_ADDR_W-1:0] 
   end
 endtask
 
+// A geometry write waits while the delay engine reads the geometry memory
+// for a line setup, so lines are fired to hold writes in wait states. A
+// write still waiting at the cycle before the target gets edge A there, and
+// one that completes sooner is followed by the next attempt.
+task automatic edge_apb_held_write(int access, ref int case_count);
+  string                  name = $sformatf("geometry write, edge A at access cycle %0d", access);
+  line_entry_t            lines[$];
+  logic [APB_ADDR_W-1:0]  addr = geom_element_addr(1 - shadow_bank, 7);
+  longint                 sample;
+  logic [31:0]            value;
+  bit                     error;
+  bit                     aborted;
+  bit                     placed = 1'b0;
+
+  lines.push_back(focused_entry(8'd2, 1, 64, 1, 200));
+  restart_log();
+  program_static();
+  program_tables(lines, 1);
+  set_enable(1'b1);
+  sample = next_firing_sample();
+  for (int n = 0; n < 60; n++) fire(sample + longint'(n) * 150, 8'd2);
+  while (count_finals() == 0) @(posedge clk);
+
+  for (int attempt = 0; attempt < 400 && !placed; attempt++) begin
+    @(negedge clk);
+    u_apb.apb_post(1'b1, addr, 32'h0000_1234);
+    @(posedge clk);
+    @(negedge clk);
+    if (!(psel && !penable)) test_fail($sformatf("%s: no setup phase", name));
+    for (int cycle_offset = 0; cycle_offset < access; cycle_offset++) begin
+      if (cycle_offset == access - 1) begin
+        placed = 1'b1;
+        break;
+      end
+      @(posedge clk);
+      @(negedge clk);
+      if (pready === 1'b1) break;
+    end
+    if (!placed) begin
+      u_apb.apb_collect_status(value, error, aborted);
+      if (error || aborted) test_fail($sformatf("%s: geometry write refused", name));
+    end
+  end
+  if (!placed) test_fail($sformatf("%s: no write waited that long", name));
+
+  u_tx.cancel();
+  edge_reset(name, edge_low_edges, 1'b0, REG_RING_BASE, '0);
+  u_apb.apb_collect_status(value, error, aborted);
+  if (!aborted) test_fail($sformatf("%s: the transfer completed across edge A", name));
+  edge_after_reset(name, 1'b0, REG_RING_BASE, '0, '0);
+  case_count++;
+endtask
+
 task automatic test_reset_edge_apb();
   int cases = 0;
   void'($value$plusargs("LOW_EDGES=%d", edge_low_edges));
@@ -144,6 +199,7 @@ task automatic test_reset_edge_apb();
   edge_apb_transfer("register read", 1'b0, REG_ID, '0, cases);
   edge_apb_transfer("geometry read", 1'b0, geom_element_addr(0, 5), '0, cases);
   edge_apb_transfer("line-table read", 1'b0, line_word_addr(1, 2, 3), '0, cases);
+  foreach (EDGE_HELD_ACCESS[k]) edge_apb_held_write(EDGE_HELD_ACCESS[k], cases);
 
   foreach (edge_faults[i]) $display("QUIET FAULT %s", edge_faults[i]);
   if (edge_faults.size() != 0) begin
