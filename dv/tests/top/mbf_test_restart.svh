@@ -7,7 +7,6 @@ localparam int RESTART_START = 740;
 localparam real RESTART_DEPTH = 10.0e-3;
 localparam int RESTART_SPACING = 240;
 localparam int RESTART_INTERVAL = RESTART_LENGTH + 16;
-localparam int RESTART_SLOTS = 6;
 localparam int RESTART_STRIDE = 32'h800;
 localparam int RESTART_EVENT = 18;
 // The monitor's edges and the edge of the enabling write are known to one
@@ -15,6 +14,19 @@ localparam int RESTART_EVENT = 18;
 localparam int RESTART_MARGIN = 1;
 localparam tx_desc_t RESTART_DESC = 8'd2;
 localparam tx_desc_t RESTART_FOREIGN = 8'd77;
+
+// Ring settings written while the block is disabled. A restart takes those
+// of the registers, and a run that continues keeps those of the run before.
+localparam int RESTART_LAYOUTS = 2;
+localparam logic [AXI_ADDR_W-1:0] RESTART_RING_BASE[RESTART_LAYOUTS] = '{
+    32'h1000_0000,
+    32'h1800_0000
+};
+localparam logic [AXI_ADDR_W-1:0] RESTART_DESC_BASE[RESTART_LAYOUTS] = '{
+    32'h0800_0000,
+    32'h0C00_0000
+};
+localparam int RESTART_SLOT_COUNT[RESTART_LAYOUTS] = '{6, 5};
 
 // Points of the drain of the run before at which ENABLE rises again
 typedef enum int {
@@ -56,6 +68,7 @@ typedef struct {
   longint sample;
   bit     line;
   int     run;
+  int     layout;
 } restart_trigger_t;
 
 typedef struct {
@@ -65,6 +78,7 @@ typedef struct {
   longint seq;
   int     first_burst;
   int     final_burst;
+  int     layout;
   descriptor_t final_desc;
   logic [31:0] words[$];
 } restart_item_t;
@@ -72,6 +86,13 @@ typedef struct {
 restart_trigger_t restart_triggers[$];
 string            restart_faults[$];
 int unsigned      restart_draw_state = 1;
+int               restart_burst_base = 0;
+longint           restart_origin = 0;
+bit               restart_origin_known = 1'b0;
+int               restart_layout = 0;
+int               restart_epoch_layout[$];
+int               restart_finals_scanned = 0;
+int               restart_finals_seen = 0;
 
 // Draws of the test's own timing, from +DRAW alone, so that a draw gives the
 // same timing whatever the simulator's seed
@@ -79,15 +100,48 @@ function automatic int restart_draw(int low, int high);
   restart_draw_state = restart_draw_state * 32'd1664525 + 32'd1013904223;
   return low + int'((restart_draw_state >> 8) % (high - low + 1));
 endfunction
-int               restart_burst_base = 0;
-longint           restart_origin = 0;
-bit               restart_origin_known = 1'b0;
+
+// Layout whose descriptor ring (kind 0) or frame ring (kind 1) holds addr
+function automatic int restart_layout_of(longint addr, bit kind, output int unsigned slot,
+                                         output int unsigned offset);
+  for (int l = 0; l < RESTART_LAYOUTS; l++) begin
+    longint base = longint'(kind ? RESTART_RING_BASE[l] : RESTART_DESC_BASE[l]);
+    longint size = kind ? RESTART_STRIDE : DESC_BYTES;
+    if (addr >= base && addr < base + longint'(RESTART_SLOT_COUNT[l]) * size) begin
+      slot = int'((addr - base) / size);
+      offset = int'((addr - base) % size);
+      return l;
+    end
+  end
+  return -1;
+endfunction
+
+function automatic int restart_count_finals();
+  for (; restart_finals_scanned < u_axi.image.writes.size(); restart_finals_scanned++) begin
+    axi_write_t  write = u_axi.image.writes[restart_finals_scanned];
+    int unsigned slot;
+    int unsigned offset;
+    if (restart_layout_of(longint'(write.addr), 1'b0, slot, offset) >= 0 &&
+        decode_descriptor(write.data).state != DESC_IN_PROGRESS)
+      restart_finals_seen++;
+  end
+  return restart_finals_seen;
+endfunction
+
+task automatic restart_set_layout(int layout);
+  restart_layout = layout;
+  write_reg(REG_RING_BASE, RESTART_RING_BASE[layout]);
+  write_reg(REG_SLOT_STRIDE, RESTART_STRIDE);
+  write_reg(REG_SLOT_COUNT, RESTART_SLOT_COUNT[layout]);
+  write_reg(REG_DESC_BASE, RESTART_DESC_BASE[layout]);
+endtask
 
 task automatic restart_fire(longint sample, bit line, int run);
   restart_trigger_t trigger;
   trigger.sample = sample;
   trigger.line = line;
   trigger.run = run;
+  trigger.layout = restart_layout;
   restart_triggers.push_back(trigger);
   if (line) begin
     fire(sample, RESTART_DESC);
@@ -120,8 +174,6 @@ endfunction
 // the entry or slot of its own sequence number.
 task automatic restart_replay(ref restart_item_t items[$]);
   int open_item[int unsigned];
-  longint desc_end = longint'(desc_base) + longint'(slot_count) * DESC_BYTES;
-  longint ring_end = longint'(ring_base) + longint'(slot_count) * slot_stride;
   items.delete();
   foreach (restart_triggers[i]) begin
     restart_item_t item;
@@ -131,15 +183,18 @@ task automatic restart_replay(ref restart_item_t items[$]);
     item.seq = -1;
     item.first_burst = -1;
     item.final_burst = -1;
+    item.layout = -1;
     items.push_back(item);
   end
 
   foreach (u_axi.image.writes[w]) begin
-    axi_write_t write = u_axi.image.writes[w];
-    longint     addr = longint'(write.addr);
+    axi_write_t  write = u_axi.image.writes[w];
+    int unsigned slot;
+    int unsigned offset;
+    int          desc_layout = restart_layout_of(longint'(write.addr), 1'b0, slot, offset);
+    int          ring_layout;
     if (write.error) test_fail($sformatf("error response on burst #%0d", write.burst));
-    if (addr >= longint'(desc_base) && addr < desc_end) begin
-      int unsigned slot = int'((addr - longint'(desc_base)) / DESC_BYTES);
+    if (desc_layout >= 0) begin
       descriptor_t desc = decode_descriptor(write.data);
       int          n;
       if (!restart_origin_known) begin
@@ -148,38 +203,50 @@ task automatic restart_replay(ref restart_item_t items[$]);
       end
       n = restart_trigger_of(longint'(desc.timestamp));
       if (n < 0) test_fail($sformatf("descriptor of no trigger: %s", descriptor_text(desc)));
-      if (slot != desc.seq % slot_count) begin
-        test_fail($sformatf("descriptor %0d written to entry %0d", desc.seq, slot));
+      if (slot != desc.seq % RESTART_SLOT_COUNT[desc_layout]) begin
+        test_fail($sformatf("descriptor %0d written to entry %0d of layout %0d", desc.seq, slot,
+                            desc_layout));
       end
       if (items[n].seq >= 0 && items[n].seq != longint'(desc.seq)) begin
         test_fail($sformatf("trigger %0d written as descriptors %0d and %0d", n, items[n].seq,
                             desc.seq));
       end
+      if (items[n].layout >= 0 && items[n].layout != desc_layout) begin
+        test_fail($sformatf("trigger %0d written to two layouts", n));
+      end
       if (items[n].closed) test_fail($sformatf("trigger %0d has two final descriptors", n));
       items[n].seq = longint'(desc.seq);
+      items[n].layout = desc_layout;
       if (items[n].first_burst < 0) items[n].first_burst = int'(write.burst);
       if (desc.state == DESC_IN_PROGRESS) begin
         if (!restart_triggers[n].line) test_fail($sformatf("token %0d opened a slot", n));
         items[n].opened = 1'b1;
-        open_item[slot] = n;
+        open_item[desc_layout*RESTART_SLOT_COUNT[0]+slot] = n;
       end else begin
+        int unsigned key = desc_layout * RESTART_SLOT_COUNT[0] + slot;
         items[n].closed = 1'b1;
         items[n].final_burst = int'(write.burst);
         items[n].final_desc = desc;
-        if (open_item.exists(slot) && open_item[slot] == n) open_item.delete(slot);
+        if (open_item.exists(key) && open_item[key] == n) open_item.delete(key);
       end
-    end else if (addr >= longint'(ring_base) && addr < ring_end) begin
-      int unsigned slot = int'((addr - longint'(ring_base)) / slot_stride);
-      int unsigned word = int'((addr - longint'(ring_base)) % slot_stride) / 4;
+      continue;
+    end
+
+    ring_layout = restart_layout_of(longint'(write.addr), 1'b1, slot, offset);
+    if (ring_layout >= 0) begin
+      int unsigned key = ring_layout * RESTART_SLOT_COUNT[0] + slot;
+      int unsigned word = offset / 4;
       int          n;
-      if (!open_item.exists(slot)) test_fail($sformatf("data beat in closed slot %0d", slot));
-      n = open_item[slot];
+      if (!open_item.exists(key)) begin
+        test_fail($sformatf("data beat in closed slot %0d of layout %0d", slot, ring_layout));
+      end
+      n = open_item[key];
       for (int lane = 0; lane < 4; lane++) begin
         while (items[n].words.size() <= word + lane) items[n].words.push_back('0);
         items[n].words[word+lane] = write.data[32*lane+:32];
       end
     end else begin
-      test_fail($sformatf("write at 0x%08h outside both rings", write.addr));
+      test_fail($sformatf("write at 0x%08h outside the rings", write.addr));
     end
   end
 endtask
@@ -270,12 +337,18 @@ task automatic restart_check_rise(string name, restart_item_t items[$], int firs
   if (irq !== events[RESTART_EVENT]) restart_faults.push_back($sformatf("%s: interrupt %b", name, irq));
   write_reg(REG_EVENTS, 32'(1) << RESTART_EVENT);
 
+  // A restart takes the registers' settings of the new run
+  if (restart_at >= 0) restart_epoch_layout.push_back(restart_triggers[first_new].layout);
+
   if (restart_at >= 0) restarts++;
   else skips++;
   if (!must_restart && !must_skip) open_cases++;
-  $display("%s: %s at trigger %0d, new run from trigger %0d with a %s, outcome %s by the port bounds",
-           name, (restart_at >= 0) ? "restart" : "no restart", restart_at, first_new,
+  $display("%s: %s, new run from trigger %0d with a %s%s, outcome %s by the port bounds", name,
+           (restart_at >= 0) ? $sformatf("restart at trigger %0d", restart_at) : "no restart",
+           first_new,
            restart_triggers[first_new].line ? "line" : "token",
+           (restart_triggers[first_new].layout != restart_triggers[first_old].layout) ?
+           " and the ring moved" : "",
            must_restart ? "required" : must_skip ? "ruled out" : "open");
 endtask
 
@@ -289,29 +362,37 @@ task automatic restart_check_order(restart_item_t items[$]);
   int     entry_epoch[int unsigned];
   longint expect_seq = 0;
   foreach (items[n]) begin
+    int layout;
     if (n > 0 && items[n].seq == 0 && expect_seq != 0) epoch++;
     epoch_of_trigger[n] = epoch;
     expect_seq = items[n].seq + 1;
+    layout = (epoch == 0) ? 0 : restart_epoch_layout[epoch-1];
+    if (items[n].layout != layout) begin
+      test_fail($sformatf("trigger %0d written with the ring settings of layout %0d, not %0d", n,
+                          items[n].layout, layout));
+    end
   end
   foreach (u_axi.image.writes[w]) begin
-    longint addr = longint'(u_axi.image.writes[w].addr);
-    longint offset = addr - longint'(desc_base);
-    if (offset >= 0 && offset < longint'(slot_count) * DESC_BYTES) begin
+    int unsigned slot;
+    int unsigned offset;
+    int          layout = restart_layout_of(longint'(u_axi.image.writes[w].addr), 1'b0, slot,
+                                            offset);
+    if (layout >= 0) begin
       descriptor_t desc = decode_descriptor(u_axi.image.writes[w].data);
-      int unsigned slot = int'(offset / DESC_BYTES);
+      int unsigned key = layout * RESTART_SLOT_COUNT[0] + slot;
       int          n = restart_trigger_of(longint'(desc.timestamp));
       int          item_epoch = epoch_of_trigger[n];
       if (item_epoch < newest_epoch) begin
         test_fail($sformatf("descriptor %0d of an earlier run written after the next run began",
                             desc.seq));
       end
-      if (entry_epoch.exists(slot) && (item_epoch < entry_epoch[slot] ||
-          (item_epoch == entry_epoch[slot] && longint'(desc.seq) < entry_seq[slot]))) begin
-        test_fail($sformatf("entry %0d went back from descriptor %0d to %0d", slot,
-                            entry_seq[slot], desc.seq));
+      if (entry_epoch.exists(key) && (item_epoch < entry_epoch[key] ||
+          (item_epoch == entry_epoch[key] && longint'(desc.seq) < entry_seq[key]))) begin
+        test_fail($sformatf("entry %0d of layout %0d went back from descriptor %0d to %0d", slot,
+                            layout, entry_seq[key], desc.seq));
       end
-      entry_epoch[slot] = item_epoch;
-      entry_seq[slot] = longint'(desc.seq);
+      entry_epoch[key] = item_epoch;
+      entry_seq[key] = longint'(desc.seq);
       if (item_epoch > newest_epoch) newest_epoch = item_epoch;
     end
   end
@@ -395,13 +476,12 @@ endtask
 task automatic restart_wait_point(rise_point_e point, int last);
   int     scanned = 0;
   int     waited = 0;
-  longint desc_end = longint'(desc_base) + longint'(slot_count) * DESC_BYTES;
   int     target = (point == RISE_BEFORE_LAST) ? last - 1 : last;
   longint want = restart_triggers[target].sample - restart_origin;
   bit     found = 1'b0;
   if (point == RISE_EARLY) return;
   if (point == RISE_JUST_DONE || point == RISE_IDLE) begin
-    while (count_finals() < restart_triggers.size() || !u_axi.quiescent()) @(posedge clk);
+    while (restart_count_finals() < restart_triggers.size() || !u_axi.quiescent()) @(posedge clk);
     if (point == RISE_IDLE) repeat (100) @(posedge clk);
     return;
   end
@@ -409,8 +489,10 @@ task automatic restart_wait_point(rise_point_e point, int last);
     @(posedge clk);
     if (++waited > 40000) test_fail($sformatf("drain point %s never came", point.name()));
     for (; scanned < u_axi.image.writes.size(); scanned++) begin
-      axi_write_t write = u_axi.image.writes[scanned];
-      if (longint'(write.addr) >= longint'(desc_base) && longint'(write.addr) < desc_end) begin
+      axi_write_t  write = u_axi.image.writes[scanned];
+      int unsigned slot;
+      int unsigned offset;
+      if (restart_layout_of(longint'(write.addr), 1'b0, slot, offset) >= 0) begin
         descriptor_t desc = decode_descriptor(write.data);
         if (longint'(desc.timestamp) != want || !restart_origin_known) continue;
         if (point != RISE_FINAL_OWED && desc.state == DESC_IN_PROGRESS) found = 1'b1;
@@ -436,8 +518,11 @@ task automatic test_enable_owed();
   restart_draw_state = draw;
   repeat (4) void'(restart_draw(0, 1));
 
-  slot_count  = RESTART_SLOTS;
+  ring_base   = RESTART_RING_BASE[0];
   slot_stride = RESTART_STRIDE;
+  slot_count  = RESTART_SLOT_COUNT[0];
+  desc_base   = RESTART_DESC_BASE[0];
+  restart_layout = 0;
   lines.push_back(focused_entry(RESTART_DESC, 2, RESTART_LENGTH, 1, RESTART_START, BEAM_SPACING));
   bring_up(lines, 1);
   write_reg(REG_IRQ_ENABLE, 32'(1) << RESTART_EVENT);
@@ -449,7 +534,7 @@ task automatic test_enable_owed();
   // One line written in full first, so that numbering is under way and a
   // restart shows in the numbers at every rise
   restart_fire(next_firing_sample(), 1'b1, run);
-  while (count_finals() == 0 || !u_axi.quiescent()) @(posedge clk);
+  while (restart_count_finals() == 0 || !u_axi.quiescent()) @(posedge clk);
   restart_replay(items);
 
   for (int round = 0; round < rounds; round++) begin
@@ -476,9 +561,11 @@ task automatic test_enable_owed();
       first_old = restart_first_of_run(run);
       last = restart_last_of_run(run);
 
-      // Off right after the run's last trigger, then on at the drain point
+      // Off right after the run's last trigger, the ring moved on half the rises,
+      // then on at the drain point
       while (!u_tx.done()) @(posedge clk);
       set_enable(1'b0);
+      if (restart_draw(0, 1)) restart_set_layout(1 - restart_layout);
       restart_wait_point(point, last);
       set_enable(1'b1);
       rise_edge = restart_edge;
@@ -502,7 +589,7 @@ task automatic test_enable_owed();
         sample += RESTART_SPACING;
       end
       while (!u_tx.done()) @(posedge clk);
-      while (count_finals() < restart_triggers.size() || !u_axi.quiescent()) @(posedge clk);
+      while (restart_count_finals() < restart_triggers.size() || !u_axi.quiescent()) @(posedge clk);
       repeat (16) @(posedge clk);
 
       restart_replay(items);
