@@ -639,12 +639,11 @@ module mbf_tb_top
     $asserton(0, u_dut);
   end
 
-  // The block acts on the port one edge after sampling it, so the outputs are
-  // quiet in every cycle that starts at one of the edges from the second that
-  // samples it low to the first that samples it high
+  // The handshake outputs are quiet in every cycle that starts at an edge
+  // that samples the reset port low
   property p_quiet_in_reset;
     @(posedge clk) disable iff (cycle < 4) $past(
-        !rst_n, 2
+        !rst_n
     ) |-> (!pready && !pslverr && !awvalid && !wvalid && !bready && !irq);
   endproperty
   a_quiet_in_reset :
@@ -672,6 +671,8 @@ module mbf_tb_top
   `include "mbf_test_overrange.svh"
   `include "mbf_test_rules.svh"
   `include "mbf_test_switch.svh"
+  `include "mbf_test_reset_edge.svh"
+  `include "mbf_test_restart.svh"
 
   // --------------------------------------------------------------------------
   // Test selection
@@ -679,7 +680,7 @@ module mbf_tb_top
   // Every group of tests waits in its own process. Verilator copies each task
   // into every process that calls it, so one dispatching process grew into a
   // single C++ function too large to compile.
-  localparam int NUM_GROUPS = 18;
+  localparam int NUM_GROUPS = 20;
 
   bit started = 1'b0;
   int declined = 0;
@@ -896,6 +897,20 @@ module mbf_tb_top
     bit found;
     wait (started);
     run_switch_test(test_name, found);
+    conclude(found);
+  end
+
+  initial begin
+    bit found;
+    wait (started);
+    run_reset_edge_test(test_name, found);
+    conclude(found);
+  end
+
+  initial begin
+    bit found;
+    wait (started);
+    run_restart_test(test_name, found);
     conclude(found);
   end
 
