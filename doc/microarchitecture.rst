@@ -346,9 +346,9 @@ The delay engine also moves its front while F0 is empty, so in that case the
 held outcome takes the beat ahead as well. The readiness of a channel is low
 in the first cycle after reset, when no window holds a line. The checks
 compare every registered term with the term formed from the current front in
-the same cycle. With ``READY_AHEAD`` cleared the buffer forms ``o_ready`` from
-the current front instead, which a testbench that decides each beat only after
-the advance needs.
+the same cycle. The unit testbenches of the delay buffer and the aperture
+engine announce every beat a cycle before it can enter F0, as the delay engine
+does.
 
 The pointers of all four beams set the window base of a channel, also those
 of beams that the line does not use. The delay engine must keep the pointers

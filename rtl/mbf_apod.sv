@@ -4,11 +4,7 @@
 
 module mbf_apod
   import mbf_pkg::*;
-#(
-    // Clear to form o_ready from this cycle's front, for a testbench that
-    // drives no front of the next cycle
-    parameter bit READY_AHEAD = 1'b1
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
     // Window tables of both banks
@@ -696,11 +692,8 @@ module mbf_apod
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  logic shadow_usable;
   logic gate_off;
 
-  // A tap line is usable at once; its weights are all zero
-  assign shadow_usable = shadow_tap_r || shadow_ready_r;
   assign gate_off = !i_front_valid || i_front_marker.token
                  || (start_now ? shadow_tap_r : line_tap_r);
 
@@ -720,10 +713,6 @@ module mbf_apod
       end
     end
   end
-
-  logic ready_now;
-
-  assign ready_now = !(start_now && !shadow_usable) && !(sample_now && &zone_pos_r && !stage_valid_r);
 
   // --------------------------------------------------------------------------
   // Activity of the next cycle
@@ -833,7 +822,7 @@ module mbf_apod
     end
   end
 
-  assign o_ready = READY_AHEAD ? ready_r : ready_now;
+  assign o_ready = ready_r;
 
   // Fields of the broadcast that other units use
   logic unused_inputs;
@@ -844,6 +833,14 @@ module mbf_apod
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Readiness formed from this cycle's front, the reference of the check. A
+  // tap line is usable at once, because its weights are all zero.
+  logic shadow_usable;
+  logic ready_now;
+
+  assign shadow_usable = shadow_tap_r || shadow_ready_r;
+  assign ready_now = !(start_now && !shadow_usable) && !(sample_now && &zone_pos_r && !stage_valid_r);
+
   a_advance_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance |-> i_front_valid);
 
@@ -851,9 +848,7 @@ module mbf_apod
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance |-> o_ready);
 
   a_ready_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) READY_AHEAD && $past(
-      i_rst_n
-  ) |-> o_ready == ready_now);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_ready == ready_now);
 
   a_setup_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -4,11 +4,7 @@
 
 module mbf_dbuf
   import mbf_pkg::*;
-#(
-    // Clear to form the readiness from this cycle's front, for a testbench
-    // that drives no terms of the next cycle
-    parameter bit READY_AHEAD = 1'b1
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
     // Ring write side
@@ -382,9 +378,7 @@ module mbf_dbuf
     assign channel_need_ahead[1] = need_ahead[1][c];
     assign channel_need_ahead[0] = need_ahead[0][c];
 
-    mbf_dbuf_chan #(
-        .READY_AHEAD(READY_AHEAD)
-    ) u_chan (
+    mbf_dbuf_chan u_chan (
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
         .i_sample_valid   (i_valid),
@@ -415,8 +409,7 @@ module mbf_dbuf
   end
 
   // Every term is a register
-  assign o_ready = READY_AHEAD ? token_r || (match_r && (&channel_ready))
-                               : i_front_marker.token || (line_match && (&channel_ready));
+  assign o_ready = token_r || (match_r && (&channel_ready));
 
   // ==========================================================================
   // F1 output
@@ -691,11 +684,10 @@ module mbf_dbuf
 
   a_token_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      READY_AHEAD && i_front_valid |-> token_r == i_front_marker.token);
+      i_front_valid |-> token_r == i_front_marker.token);
 
   a_match_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      READY_AHEAD && i_front_valid |-> match_r == line_match);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_front_valid |-> match_r == line_match);
 
   a_advance_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance |-> i_front_valid && o_ready);

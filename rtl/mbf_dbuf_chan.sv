@@ -4,9 +4,7 @@
 
 module mbf_dbuf_chan
   import mbf_pkg::*;
-#(
-    parameter bit READY_AHEAD = 1'b1
-) (
+(
     input  logic                                                           i_clk,
     input  logic                                                           i_rst_n,
     // Word assembly and ring write
@@ -401,8 +399,13 @@ module mbf_dbuf_chan
     end
   end
 
-  // Readiness from this cycle's pointers, the form a block without the
-  // terms of the next cycle uses, and the reference of the checks
+  assign o_ready = ready_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Readiness from this cycle's pointers, the reference of the check
   logic [NUM_BEAMS-1:0] pair_ready;
   logic                 ready_now;
 
@@ -412,16 +415,9 @@ module mbf_dbuf_chan
   end
 
   assign ready_now = &pair_ready;
-  assign o_ready   = READY_AHEAD ? ready_r : ready_now;
 
-  // ==========================================================================
-  // Assertions
-  // ==========================================================================
-`ifndef SYNTHESIS
   a_ready_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) READY_AHEAD && $past(
-      i_rst_n
-  ) |-> o_ready == ready_now);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_ready == ready_now);
 
   timestamp_t window_index_r;
   timestamp_t read_index_r;

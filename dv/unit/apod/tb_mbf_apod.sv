@@ -40,12 +40,11 @@ module tb_mbf_apod;
   logic ready;
   apod_weight_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] weight;
   logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] active;
+  logic ahead_valid;
+  marker_t ahead_marker;
+  logic [1:0][NUM_CHANNELS-1:0][NUM_BEAMS-1:0] active_ahead;
 
-  // The tasks decide each beat after the advance, so the engine forms its
-  // readiness from this cycle's front
-  mbf_apod #(
-      .READY_AHEAD(1'b0)
-  ) dut (
+  mbf_apod dut (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
       .i_apod_table       (apod_table),
@@ -66,9 +65,9 @@ module tb_mbf_apod;
       .o_ready            (ready),
       .o_weight           (weight),
       .o_active           (active),
-      .i_ahead_valid      (1'b0),
-      .i_ahead_marker     ('0),
-      .o_active_ahead     ()
+      .i_ahead_valid      (ahead_valid),
+      .i_ahead_marker     (ahead_marker),
+      .o_active_ahead     (active_ahead)
   );
 
   // --------------------------------------------------------------------------
@@ -356,123 +355,226 @@ module tb_mbf_apod;
   endtask
 
   // --------------------------------------------------------------------------
-  // Front: run a line, checking every advanced sample
+  // Front: beats of the queued lines, checked as they advance
   // --------------------------------------------------------------------------
+  // F0 takes the beat ahead on every advance and on every cycle that F0 is
+  // empty. The beat ahead is start_ready_seen a cycle before it can enter F0, as the
+  // delay engine does, because the engine registers its readiness from it.
+  typedef struct {
+    bit           valid;
+    marker_t      marker;
+    depth_index_t depth;
+    int           k;
+    int           stall_percent;
+    int           number;
+  } beat_t;
+
+  beat_t beat_queue[$];
+  beat_t front_beat;
+  beat_t ahead_beat;
+  bit ahead_queued;
+  line_t line_of[int];
+  int pushed_count = 0;
+  int entered_count = 0;
+  int taken_count = 0;
+  int waited = 0;
+  bit start_ready_seen = 1'b0;
+  logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] active_expected;
   bit pending_zero[NUM_CHANNELS][NUM_BEAMS];
   bit pending_next[NUM_CHANNELS][NUM_BEAMS];
 
-  task automatic run_line(line_t line, int stall_percent, int tag, int stop = -1);
-    marker_t marker;
-    int waited;
-    for (int k = 0; k < line.length; k++) begin
-      int zone;
-      allowed_t now_allowed[NUM_CHANNELS][NUM_BEAMS];
-      allowed_t next_allowed[NUM_CHANNELS][NUM_BEAMS];
-      if (k == stop) break;
-      zone = k / ZONE;
-      marker = '0;
-      marker.start = (k == 0);
-      marker.last = (k == line.length - 1);
-      marker.tag = line_tag_t'(tag);
-      front_valid = 1'b1;
-      front_marker = marker;
-      front_depth = 16'(line.start + k);
-      waited = 0;
-      #1;
-      while (!ready) begin
-        if (k != 0) fail($sformatf("ready low inside a line at k=%0d", k));
-        @(negedge clk);
-        waited++;
-        if (waited > 2000) begin
-          fail("ready never rose");
-          break;
+  function automatic beat_t empty_beat();
+    beat_t beat;
+    beat.valid = 1'b0;
+    beat.marker = '0;
+    beat.depth = '0;
+    beat.k = 0;
+    beat.stall_percent = 0;
+    beat.number = -1;
+    return beat;
+  endfunction
+
+  function automatic void push_beat(marker_t marker, depth_index_t depth, int k, int stall_percent);
+    beat_t beat;
+    beat.valid = 1'b1;
+    beat.marker = marker;
+    beat.depth = depth;
+    beat.k = k;
+    beat.stall_percent = stall_percent;
+    beat.number = pushed_count++;
+    beat_queue.push_back(beat);
+  endfunction
+
+  function automatic void drive_front();
+    front_valid  = front_beat.valid;
+    front_marker = front_beat.marker;
+    front_depth  = front_beat.depth;
+    ahead_valid  = ahead_beat.valid;
+    ahead_marker = ahead_beat.marker;
+  endfunction
+
+  // Weights and activity of a line beat at its advance
+  task automatic check_beat(beat_t beat);
+    line_t line;
+    int zone;
+    allowed_t now_allowed;
+    allowed_t next_allowed;
+    line = line_of[int'(beat.marker.tag)];
+    zone = beat.k / ZONE;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        now_allowed  = allowed(line, c, b, zone);
+        next_allowed = allowed(line, c, b, zone + 1);
+        if (beat.k % ZONE == 0 && !line.tap && !line.dead[c] && b <= line.beams) begin
+          int acceptance;
+          acceptance = accepted(line, c, b, zone);
+          if (acceptance == 0 && can_be_nonzero(allowed(line, c, b, zone, 1'b0), line.bank))
+            accept_cut++;
+          if (acceptance == 1 && line.accept != 0) accept_kept++;
+          if (acceptance == 2) accept_edge++;
         end
+        if (!weight_ok(now_allowed, line.bank, weight[c][b])) begin
+          fail($sformatf(
+               "k=%0d c=%0d b=%0d weight %0d outside [%0d,%0d] zero %0d",
+               beat.k,
+               c,
+               b,
+               weight[c][b],
+               now_allowed.index_low,
+               now_allowed.index_high,
+               now_allowed.zero_ok
+               ));
+        end
+        if (weight[c][b] != 0 && !active[c][b]) fail("weighted pair not active");
+        if (weight[c][b] != 0) weighted++;
+        if (weight[c][b] == 0 && active[c][b] && !can_be_nonzero(next_allowed, line.bank))
+          fail($sformatf("k=%0d c=%0d b=%0d active without weight", beat.k, c, b));
+        if (weight[c][b] == 0 && !active[c][b] && must_be_nonzero(next_allowed, line.bank))
+          fail($sformatf("k=%0d c=%0d b=%0d next zone weight not active", beat.k, c, b));
+        // The next zone must honour what this zone start_ready_seen
+        if (beat.k % ZONE == 0 && beat.k != 0) begin
+          if (pending_zero[c][b] && (pending_next[c][b] != (weight[c][b] != 0)))
+            fail($sformatf(
+                 "k=%0d c=%0d b=%0d active flag of the previous zone wrong", beat.k, c, b));
+        end
+        if (beat.k % ZONE == ZONE - 1) begin
+          pending_zero[c][b] = (weight[c][b] == 0);
+          pending_next[c][b] = active[c][b];
+        end
+        checked++;
       end
-      // Cycles from the setup end to o_ready when the front waits for the setup
-      if (k == 0 && waited != 0) begin
+    end
+  endtask
+
+  task automatic check_token();
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        if (weight[c][b] != 0 || active[c][b]) fail("token with weights");
+      end
+    end
+  endtask
+
+  // Hold or advance the beat at F0
+  task automatic decide_beat();
+    if (!front_beat.valid) return;
+    if (front_beat.marker.token && !ready) fail("not ready for a token");
+    if (!ready) begin
+      if (front_beat.k != 0) fail($sformatf("ready low inside a line at k=%0d", front_beat.k));
+      waited++;
+      if (waited == 2000) fail("ready never rose");
+      return;
+    end
+
+    // Cycles from the setup end to o_ready when the start waits for the setup
+    if (front_beat.k == 0 && !front_beat.marker.token && !start_ready_seen) begin
+      start_ready_seen = 1'b1;
+      if (waited != 0) begin
         int cost;
         cost = int'(cycle - done_cycle);
         if (setup_shuffled && cost > worst_shuffled_switch) worst_shuffled_switch = cost;
         if (!setup_shuffled && cost > worst_switch) worst_switch = cost;
       end
       // A setup that finished well before the switch must cost nothing
-      if (k == 0 && cycle - done_cycle > 40) begin
+      if (cycle - done_cycle > 40) begin
         if (waited != 0) fail($sformatf("switch waited %0d cycles after an early setup", waited));
         free_switches++;
       end
-      while ($urandom_range(0, 99) < stall_percent) @(negedge clk);
-      #1;
+    end
+    if ($urandom_range(0, 99) < front_beat.stall_percent) return;
 
-      // Check the presented weights
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        for (int b = 0; b < NUM_BEAMS; b++) begin
-          now_allowed[c][b]  = allowed(line, c, b, zone);
-          next_allowed[c][b] = allowed(line, c, b, zone + 1);
-          if (k % ZONE == 0 && !line.tap && !line.dead[c] && b <= line.beams) begin
-            int acceptance;
-            acceptance = accepted(line, c, b, zone);
-            if (acceptance == 0 && can_be_nonzero(allowed(line, c, b, zone, 1'b0), line.bank))
-              accept_cut++;
-            if (acceptance == 1 && line.accept != 0) accept_kept++;
-            if (acceptance == 2) accept_edge++;
-          end
-          if (!weight_ok(now_allowed[c][b], line.bank, weight[c][b])) begin
-            fail($sformatf(
-                 "k=%0d c=%0d b=%0d weight %0d outside [%0d,%0d] zero %0d",
-                 k,
-                 c,
-                 b,
-                 weight[c][b],
-                 now_allowed[c][b].index_low,
-                 now_allowed[c][b].index_high,
-                 now_allowed[c][b].zero_ok
-                 ));
-          end
-          if (weight[c][b] != 0 && !active[c][b]) fail("weighted pair not active");
-          if (weight[c][b] != 0) weighted++;
-          if (weight[c][b] == 0 && active[c][b] && !can_be_nonzero(next_allowed[c][b], line.bank))
-            fail($sformatf("k=%0d c=%0d b=%0d active without weight", k, c, b));
-          if (weight[c][b] == 0 && !active[c][b] && must_be_nonzero(next_allowed[c][b], line.bank))
-            fail($sformatf("k=%0d c=%0d b=%0d next zone weight not active", k, c, b));
-          // The next zone must honour what this zone announced
-          if (k % ZONE == 0 && k != 0) begin
-            if (pending_zero[c][b] && (pending_next[c][b] != (weight[c][b] != 0)))
-              fail($sformatf("k=%0d c=%0d b=%0d active flag of the previous zone wrong", k, c, b));
-          end
-          if (k % ZONE == ZONE - 1) begin
-            pending_zero[c][b] = (weight[c][b] == 0);
-            pending_next[c][b] = active[c][b];
-          end
-          checked++;
+    if (front_beat.marker.token) check_token();
+    else check_beat(front_beat);
+    advance = 1'b1;
+  endtask
+
+  bit enabled_r = 1'b0;
+  bit started_r = 1'b0;
+
+  always @(posedge clk) begin
+    enabled_r <= advance || !front_valid;
+    started_r <= advance && front_marker.start && !front_marker.token;
+    if (advance) taken_count++;
+  end
+
+  // The activity start_ready_seen a cycle ahead must be the activity of the beat
+  // that F0 then holds
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      beat_queue.delete();
+      front_beat = empty_beat();
+      ahead_beat = empty_beat();
+      ahead_queued = 1'b0;
+      start_ready_seen = 1'b0;
+      advance = 1'b0;
+      drive_front();
+    end else begin
+      if (started_r)->line_started;
+      if (enabled_r) begin
+        front_beat = ahead_beat;
+        if (ahead_queued) void'(beat_queue.pop_front());
+        if (front_beat.valid) begin
+          entered_count = front_beat.number + 1;
+          waited = 0;
+          start_ready_seen = 1'b0;
         end
       end
-
-      advance = 1'b1;
-      @(negedge clk);
+      ahead_queued = beat_queue.size() != 0;
+      ahead_beat = ahead_queued ? beat_queue[0] : empty_beat();
+      drive_front();
       advance = 1'b0;
-      front_valid = 1'b0;
-      if (k == 0)->line_started;
+      #1;
+      if (front_valid && active !== active_expected) fail("activity differs from the one start_ready_seen");
+      decide_beat();
+      active_expected = advance ? active_ahead[1] : active_ahead[0];
     end
+  end
+
+  // The task returns once the last beat is at F0, so the next line can follow
+  // without a gap. With drain set it waits until that beat has advanced.
+  task automatic run_line(line_t line, int stall_percent, int tag, int stop = -1,
+                          bit drain = 1'b0);
+    marker_t marker;
+    int last;
+    line_of[tag] = line;
+    for (int k = 0; k < line.length; k++) begin
+      if (k == stop) break;
+      marker = '0;
+      marker.start = (k == 0);
+      marker.last = (k == line.length - 1);
+      marker.tag = line_tag_t'(tag);
+      push_beat(marker, 16'(line.start + k), k, stall_percent);
+    end
+    last = pushed_count;
+    if (drain) while (taken_count < last) @(negedge clk);
+    else while (entered_count < last) @(negedge clk);
   endtask
 
   task automatic run_token(int tag);
     marker_t marker;
     marker = '{start: 1'b1, last: 1'b1, token: 1'b1, tag: line_tag_t'(tag)};
-    front_valid = 1'b1;
-    front_marker = marker;
-    #1;
-    if (!ready) fail("not ready for a token");
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      for (int b = 0; b < NUM_BEAMS; b++) begin
-        if (weight[c][b] != 0 || active[c][b]) fail("token with weights");
-      end
-    end
-    advance = 1'b1;
-    @(negedge clk);
-    advance = 1'b0;
-    front_valid = 1'b0;
+    push_beat(marker, '0, 0, 0);
+    while (entered_count < pushed_count) @(negedge clk);
   endtask
-
   // --------------------------------------------------------------------------
   // Scenarios
   // --------------------------------------------------------------------------
@@ -494,7 +596,7 @@ module tb_mbf_apod;
           end
         join
       end else begin
-        run_line(lines[n], 20, n);
+        run_line(lines[n], 20, n, -1, 1'b1);
       end
       if (n == 2) run_token(LINE_TAGS - 1);
     end
@@ -564,12 +666,12 @@ module tb_mbf_apod;
     // Start right after the setup of a line that follows an idle front
     make_line(line, 0, 300, 100, 16'h2000, 32, 3, 1, 0.0, 0);
     broadcast(line, 12);
-    run_line(line, 0, 12);
+    run_line(line, 0, 12, -1, 1'b1);
 
     // Reset in mid-line, then a fresh setup and line
     make_line(line, 1, 150, 400, 16'h2000, 24, 3, 1, -30.0, 2);
     broadcast(line, 13, 1'b1);
-    run_line(line, 10, 13, 77);
+    run_line(line, 10, 13, 77, 1'b1);
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -578,7 +680,7 @@ module tb_mbf_apod;
     @(negedge clk);
     make_line(line, 0, 500, 300, 16'h2000, 40, 3, 0, 15.0, 3);
     broadcast(line, 14);
-    run_line(line, 10, 14);
+    run_line(line, 10, 14, -1, 1'b1);
 
     repeat (10) @(negedge clk);
     $display(

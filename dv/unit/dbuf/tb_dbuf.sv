@@ -74,6 +74,12 @@ module tb_dbuf;
   logic         [    NUM_CHANNELS-1:0][NUM_BEAMS-1:0] active;
   logic                                               advance;
   logic                                               ready;
+  logic                                               ahead_token;
+  timestamp_t                                         ahead_ts;
+  logic                                               ahead_tap;
+  logic         [NUM_TAP_CHANNELS-1:0][CHANNEL_W-1:0] ahead_tap_channels;
+  ptr_t         [    NUM_CHANNELS-1:0][NUM_BEAMS-1:0] ptr_ahead;
+  logic         [1:0][NUM_CHANNELS-1:0][NUM_BEAMS-1:0] active_ahead;
   logic                                               apod_ready;
   logic                                               out_valid;
   marker_t                                            out_marker;
@@ -85,11 +91,7 @@ module tb_dbuf;
 
   assign advance = front_valid && ready && apod_ready;
 
-  // The front model decides each beat after the advance, so the delay buffer
-  // forms its readiness from this cycle's front
-  mbf_dbuf #(
-      .READY_AHEAD(1'b0)
-  ) u_dut (
+  mbf_dbuf u_dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
       .i_valid             (adc_valid),
@@ -109,12 +111,12 @@ module tb_dbuf;
       .i_active            (active),
       .i_advance           (advance),
       .o_ready             (ready),
-      .i_ahead_token       (1'b0),
-      .i_ahead_ts          ('0),
-      .i_ahead_tap         (1'b0),
-      .i_ahead_tap_channels('0),
-      .i_ptr_ahead         ('0),
-      .i_active_ahead      ('0),
+      .i_ahead_token       (ahead_token),
+      .i_ahead_ts          (ahead_ts),
+      .i_ahead_tap         (ahead_tap),
+      .i_ahead_tap_channels(ahead_tap_channels),
+      .i_ptr_ahead         (ptr_ahead),
+      .i_active_ahead      (active_ahead),
       .o_valid             (out_valid),
       .o_marker            (out_marker),
       .o_sample            (out_sample),
@@ -315,11 +317,26 @@ module tb_dbuf;
   // ==========================================================================
   // Front model
   // ==========================================================================
+  // The front is a two-place pipeline like the delay engine's. F0 takes the
+  // beat ahead on every advance and on every cycle that F0 is empty, and the
+  // beat ahead is decided a cycle before it can enter F0, because the delay
+  // buffer registers its readiness from the terms of the next cycle.
+  typedef struct {
+    bit                                         valid;
+    line_t                                      line;
+    int                                         beat;
+    marker_t                                    marker;
+    bit                                         tap;
+    ptr_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0]     ptr;
+    logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0]     active;
+  } slot_t;
+
+  slot_t                                   front_slot;
+  slot_t                                   ahead_slot;
+  slot_t                                   last_slot;
   line_t                                   current;
-  bit                                      current_valid;
   int                                      beat_index;
   int                                      present_cycle;
-  int                                      idle_left;
   int                                      next_delay;
   bit                                      start_advanced;
   int                                      apod_stall_percent;
@@ -334,6 +351,14 @@ module tb_dbuf;
   bit                                      next_preloaded;
   ptr_t  [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] head_start;
 
+  // Generator of the beats ahead
+  line_t                                   source_line;
+  bit                                      source_valid;
+  int                                      source_beat;
+  int                                      source_idle;
+  ptr_t  [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] source_ptr;
+  logic  [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] source_active;
+
   initial begin
     front_valid        = 1'b0;
     front_marker       = '0;
@@ -347,8 +372,21 @@ module tb_dbuf;
     next_ts            = '0;
     next_ptr           = '0;
     apod_ready         = 1'b1;
-    current_valid      = 1'b0;
-    idle_left          = 0;
+    last_slot.valid    = 1'b0;
+    last_slot.beat     = 0;
+    last_slot.marker   = '0;
+    last_slot.tap      = 1'b0;
+    last_slot.ptr      = '0;
+    last_slot.active   = '0;
+    last_slot.line.ts  = '0;
+    last_slot.line.gaps = '0;
+    last_slot.line.taps = '0;
+    front_slot         = last_slot;
+    ahead_slot         = last_slot;
+    source_valid       = 1'b0;
+    source_idle        = 0;
+    source_ptr         = '0;
+    source_active      = '0;
     next_delay         = 0;
     start_advanced     = 1'b0;
     apod_stall_percent = 0;
@@ -359,32 +397,21 @@ module tb_dbuf;
     empty_cycles       = 0;
     preload_worst      = 0;
     preload_lines      = 0;
+    drive_front();
   end
 
   function automatic void new_active(input line_t line);
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int b = 0; b < NUM_BEAMS; b++) begin
-        active[c][b] = ($urandom_range(99) < 70);
+        source_active[c][b] = ($urandom_range(99) < 70);
         if (c == line.far_channel) begin
-          active[c][b] = 1'b0;
+          source_active[c][b] = 1'b0;
         end
         if ((c == line.drift_channel) && (b == line.drift_beam)) begin
-          active[c][b] = line.drift_needed;
+          source_active[c][b] = line.drift_needed;
         end
       end
     end
-  endfunction
-
-  function automatic void present_beat();
-    front_valid = 1'b1;
-    front_marker.start = (beat_index == 0);
-    front_marker.last = (beat_index == current.length - 1);
-    front_marker.token = (current.kind == KIND_TOKEN);
-    front_marker.tag = current.tag;
-    line_ts = current.ts;
-    line_gaps = current.gaps;
-    line_tap = (current.kind == KIND_TAP) || ((current.kind == KIND_TOKEN) && current.seed[0]);
-    tap_channels = current.taps;
   endfunction
 
   // Pointers move by 0 or 1; pairs stay inside the window except the drift pair
@@ -392,24 +419,105 @@ module tb_dbuf;
     ptr_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] next;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       ptr_t low;
-      low = ptr[c][0];
+      low = source_ptr[c][0];
       for (int b = 1; b < NUM_BEAMS; b++) begin
-        if (ptr[c][b] < low) low = ptr[c][b];
+        if (source_ptr[c][b] < low) low = source_ptr[c][b];
       end
       for (int b = 0; b < NUM_BEAMS; b++) begin
         bit move;
-        if (current.kind == KIND_TAP) begin
+        if (source_line.kind == KIND_TAP) begin
           move = 1'b1;
-        end else if ((c == current.drift_channel) && (b == current.drift_beam)
-                     && (beat_index < current.length / 2)) begin
-          move = (int'(ptr[c][b]) - int'(low) < 24);
+        end else if ((c == source_line.drift_channel) && (b == source_line.drift_beam)
+                     && (source_beat < source_line.length / 2)) begin
+          move = (int'(source_ptr[c][b]) - int'(low) < 24);
         end else begin
-          move = ($urandom_range(99) < current.rate) && (int'(ptr[c][b]) + 1 - int'(low) <= 15);
+          move = ($urandom_range(99) < source_line.rate)
+              && (int'(source_ptr[c][b]) + 1 - int'(low) <= 15);
         end
-        next[c][b] = ptr[c][b] + ptr_t'(move);
+        next[c][b] = source_ptr[c][b] + ptr_t'(move);
       end
     end
-    ptr = next;
+    source_ptr = next;
+  endfunction
+
+  // Next place of the stream: a beat, or an empty place that keeps the fields
+  // of the place before it, as the delay engine's stages do
+  function automatic slot_t next_slot();
+    slot_t slot;
+    slot        = last_slot;
+    slot.valid  = 1'b0;
+    slot.active = '0;
+    if (source_valid) begin
+      source_beat++;
+      if (source_beat == source_line.length) begin
+        source_valid = 1'b0;
+        source_idle  = source_line.idle;
+      end else begin
+        step_pointers();
+        if (source_beat % WINDOW_SAMPLES == 0) new_active(source_line);
+      end
+    end
+    if (!source_valid) begin
+      if (source_idle > 0) begin
+        source_idle--;
+      end else if (line_queue.size() != 0) begin
+        trigger_head();
+        source_line  = line_queue.pop_front();
+        source_valid = 1'b1;
+        source_beat  = 0;
+        start_pointers(source_line, source_ptr);
+        new_active(source_line);
+        if (source_line.kind == KIND_TOKEN) source_line.length = 1;
+      end
+    end
+    if (source_valid) begin
+      slot.valid        = 1'b1;
+      slot.line         = source_line;
+      slot.beat         = source_beat;
+      slot.marker.start = (source_beat == 0);
+      slot.marker.last  = (source_beat == source_line.length - 1);
+      slot.marker.token = (source_line.kind == KIND_TOKEN);
+      slot.marker.tag   = source_line.tag;
+      slot.tap          = (source_line.kind == KIND_TAP)
+                       || ((source_line.kind == KIND_TOKEN) && source_line.seed[0]);
+      slot.ptr          = source_ptr;
+      slot.active       = source_active;
+    end
+    last_slot = slot;
+    return slot;
+  endfunction
+
+  function automatic void drive_front();
+    front_valid        = front_slot.valid;
+    front_marker       = front_slot.marker;
+    line_ts            = front_slot.line.ts;
+    line_gaps          = front_slot.line.gaps;
+    line_tap           = front_slot.tap;
+    tap_channels       = front_slot.line.taps;
+    ptr                = front_slot.ptr;
+    active             = front_slot.active;
+    ahead_token        = ahead_slot.marker.token;
+    ahead_ts           = ahead_slot.line.ts;
+    ahead_tap          = ahead_slot.tap;
+    ahead_tap_channels = ahead_slot.line.taps;
+    ptr_ahead          = ahead_slot.ptr;
+    active_ahead[1]    = ahead_slot.active;
+    active_ahead[0]    = front_slot.valid ? front_slot.active : ahead_slot.active;
+  endfunction
+
+  // Reset of the delay engine: both places empty, the generator stopped
+  function automatic void clear_front();
+    front_slot.valid = 1'b0;
+    ahead_slot.valid = 1'b0;
+    last_slot.valid  = 1'b0;
+    source_valid     = 1'b0;
+    source_idle      = 0;
+    next_valid       = 1'b0;
+    drive_front();
+  endfunction
+
+  function automatic bit front_busy();
+    return (line_queue.size() != 0) || source_valid || front_slot.valid || ahead_slot.valid;
   endfunction
 
   // Next-line port as the delay engine shows it after its own setup time
@@ -417,14 +525,19 @@ module tb_dbuf;
     bit show;
     line_t head;
     show = 1'b0;
-    if (current_valid && !start_advanced && (current.kind != KIND_TOKEN)) begin
+    if (front_slot.valid && !start_advanced && (current.kind != KIND_TOKEN)) begin
       head = current;
       show = (current.next_mode == NEXT_EARLY)
           || ((current.next_mode == NEXT_LATE) && (cycle - present_cycle >= 3));
-    end else if ((line_queue.size() != 0) && (next_delay == 0)) begin
-      trigger_head();
-      head = line_queue[0];
-      show = (head.kind != KIND_TOKEN) && (head.next_mode == NEXT_EARLY);
+    end else if (next_delay == 0) begin
+      if (ahead_slot.valid && ahead_slot.marker.start) begin
+        head = ahead_slot.line;
+        show = (head.kind != KIND_TOKEN) && (head.next_mode == NEXT_EARLY);
+      end else if (line_queue.size() != 0) begin
+        trigger_head();
+        head = line_queue[0];
+        show = (head.kind != KIND_TOKEN) && (head.next_mode == NEXT_EARLY);
+      end
     end
     if (show) begin
       start_pointers(head, head_start);
@@ -439,49 +552,38 @@ module tb_dbuf;
   endtask
 
   bit advanced_r;
-  always @(posedge clk) advanced_r <= advance;
+  bit enabled_r;
+
+  always @(posedge clk) begin
+    advanced_r <= advance;
+    enabled_r  <= advance || !front_valid;
+  end
 
   always @(negedge clk) begin
     if (rst_n) begin
       if (next_delay > 0) next_delay--;
-      if (advanced_r) begin
-        if (beat_index == 0) begin
-          start_advanced = 1'b1;
-          next_delay     = 20 + $urandom_range(60);
-        end
-        beat_index++;
-        if (beat_index == current.length) begin
-          current_valid = 1'b0;
-          front_valid   = 1'b0;
-          lines_done++;
-          idle_left = current.idle;
-        end else begin
-          present_beat();
-          step_pointers();
-          if (beat_index % WINDOW_SAMPLES == 0) new_active(current);
-        end
+      if (advanced_r && front_slot.marker.start) begin
+        start_advanced = 1'b1;
+        next_delay     = 20 + $urandom_range(60);
       end
-      if (!current_valid) begin
-        empty_cycles++;
-        if (idle_left > 0) begin
-          idle_left--;
-        end else if (line_queue.size() != 0) begin
-          trigger_head();
-          current             = line_queue.pop_front();
-          current_valid       = 1'b1;
+      if (advanced_r && front_slot.marker.last) lines_done++;
+
+      // Both places move on an advance and while F0 is empty
+      if (enabled_r) begin
+        front_slot = ahead_slot;
+        ahead_slot = next_slot();
+        if (front_slot.valid && front_slot.marker.start) begin
+          current             = front_slot.line;
           start_advanced      = 1'b0;
-          beat_index          = 0;
           present_cycle       = cycle;
           switch_cost         = 0;
           current.idle_before = empty_cycles;
           empty_cycles        = 0;
-          start_pointers(current, head_start);
-          ptr = head_start;
-          new_active(current);
-          if (current.kind == KIND_TOKEN) current.length = 1;
-          present_beat();
         end
       end
+      beat_index = front_slot.beat;
+      if (!front_slot.valid) empty_cycles++;
+      drive_front();
       apod_ready = ($urandom_range(99) >= apod_stall_percent);
       drive_next();
     end
@@ -816,7 +918,7 @@ module tb_dbuf;
   task automatic wait_idle();
     int guard;
     guard = 0;
-    while ((line_queue.size() != 0) || current_valid) begin
+    while (front_busy()) begin
       @(posedge clk);
       guard++;
       if (guard > 100000) begin
@@ -1017,10 +1119,7 @@ module tb_dbuf;
     rst_n = 1'b0;
     line_queue.delete();
     event_queue.delete();
-    current_valid = 1'b0;
-    front_valid   = 1'b0;
-    next_valid    = 1'b0;
-    idle_left     = 0;
+    clear_front();
     repeat (3) @(negedge clk);
     // Samples from before the reset are gone, so the first line is an overrun
     for (int n = 0; n < 3; n++) begin
