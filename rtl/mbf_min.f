@@ -1,6 +1,7 @@
 rtl/mbf_pkg.sv
 rtl/mbf_delay_pkg.sv
 rtl/mbf_dma_pkg.sv
+rtl/mbf_apod_pkg.sv
 rtl/mbf_ram_sp.sv
 rtl/mbf_ram_tp.sv
 rtl/mbf_regs_ram.sv
@@ -23,6 +24,9 @@ rtl/mbf_apod_recip.sv
 rtl/mbf_apod_line.sv
 rtl/mbf_apod_accept.sv
 rtl/mbf_apod_eval.sv
+rtl/mbf_apod_geo.sv
+rtl/mbf_apod_sched.sv
+rtl/mbf_apod_out.sv
 rtl/mbf_apod.sv
 rtl/mbf_cordic.sv
 rtl/mbf_rot_nco.sv

@@ -1,4 +1,5 @@
 rtl/mbf_pkg.sv
+rtl/mbf_apod_pkg.sv
 dv/models/mbf_sram_1p_model.sv
 dv/models/mbf_sram_2p_model.sv
 dv/models/RM_IHPSG13_1P_1024x32_c2_bm_bist.sv
@@ -10,5 +11,8 @@ rtl/mbf_apod_recip.sv
 rtl/mbf_apod_line.sv
 rtl/mbf_apod_accept.sv
 rtl/mbf_apod_eval.sv
+rtl/mbf_apod_geo.sv
+rtl/mbf_apod_sched.sv
+rtl/mbf_apod_out.sv
 rtl/mbf_apod.sv
 dv/unit/apod/tb_mbf_apod.sv
