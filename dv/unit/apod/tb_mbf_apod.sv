@@ -358,7 +358,7 @@ module tb_mbf_apod;
   // Front: beats of the queued lines, checked as they advance
   // --------------------------------------------------------------------------
   // F0 takes the beat ahead on every advance and on every cycle that F0 is
-  // empty. The beat ahead is start_ready_seen a cycle before it can enter F0, as the
+  // empty. The beat ahead is announced a cycle before it can enter F0, as the
   // delay engine does, because the engine registers its readiness from it.
   typedef struct {
     bit           valid;
@@ -451,7 +451,7 @@ module tb_mbf_apod;
           fail($sformatf("k=%0d c=%0d b=%0d active without weight", beat.k, c, b));
         if (weight[c][b] == 0 && !active[c][b] && must_be_nonzero(next_allowed, line.bank))
           fail($sformatf("k=%0d c=%0d b=%0d next zone weight not active", beat.k, c, b));
-        // The next zone must honour what this zone start_ready_seen
+        // The next zone must honour what this zone announced
         if (beat.k % ZONE == 0 && beat.k != 0) begin
           if (pending_zero[c][b] && (pending_next[c][b] != (weight[c][b] != 0)))
             fail($sformatf(
@@ -516,8 +516,8 @@ module tb_mbf_apod;
     if (advance) taken_count++;
   end
 
-  // The activity start_ready_seen a cycle ahead must be the activity of the beat
-  // that F0 then holds
+  // The activity announced a cycle ahead must be the activity of the beat that
+  // F0 then holds
   always @(negedge clk) begin
     if (!rst_n) begin
       beat_queue.delete();
@@ -543,7 +543,8 @@ module tb_mbf_apod;
       drive_front();
       advance = 1'b0;
       #1;
-      if (front_valid && active !== active_expected) fail("activity differs from the one start_ready_seen");
+      if (front_valid && active !== active_expected)
+        fail("activity differs from the one announced");
       decide_beat();
       active_expected = advance ? active_ahead[1] : active_ahead[0];
     end

@@ -79,7 +79,6 @@ module tb_dbuf;
   logic                                               ahead_tap;
   logic         [NUM_TAP_CHANNELS-1:0][CHANNEL_W-1:0] ahead_tap_channels;
   ptr_t         [    NUM_CHANNELS-1:0][NUM_BEAMS-1:0] ptr_ahead;
-  logic         [1:0][NUM_CHANNELS-1:0][NUM_BEAMS-1:0] active_ahead;
   logic                                               apod_ready;
   logic                                               out_valid;
   marker_t                                            out_marker;
@@ -88,6 +87,9 @@ module tb_dbuf;
   marker_t                                            tap_marker;
   ring_sample_t [NUM_TAP_CHANNELS-1:0]                tap_samples;
   line_event_t                                        line_event;
+
+  // Activity of the next cycle, [1] if the front advances and [0] if it holds
+  logic [1:0][NUM_CHANNELS-1:0][NUM_BEAMS-1:0] active_ahead;
 
   assign advance = front_valid && ready && apod_ready;
 
@@ -322,13 +324,13 @@ module tb_dbuf;
   // beat ahead is decided a cycle before it can enter F0, because the delay
   // buffer registers its readiness from the terms of the next cycle.
   typedef struct {
-    bit                                         valid;
-    line_t                                      line;
-    int                                         beat;
-    marker_t                                    marker;
-    bit                                         tap;
-    ptr_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0]     ptr;
-    logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0]     active;
+    bit                                     valid;
+    line_t                                  line;
+    int                                     beat;
+    marker_t                                marker;
+    bit                                     tap;
+    ptr_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] ptr;
+    logic [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] active;
   } slot_t;
 
   slot_t                                   front_slot;
@@ -372,17 +374,17 @@ module tb_dbuf;
     next_ts            = '0;
     next_ptr           = '0;
     apod_ready         = 1'b1;
-    last_slot.valid    = 1'b0;
-    last_slot.beat     = 0;
-    last_slot.marker   = '0;
-    last_slot.tap      = 1'b0;
-    last_slot.ptr      = '0;
-    last_slot.active   = '0;
-    last_slot.line.ts  = '0;
+    last_slot.valid     = 1'b0;
+    last_slot.beat      = 0;
+    last_slot.marker    = '0;
+    last_slot.tap       = 1'b0;
+    last_slot.ptr       = '0;
+    last_slot.active    = '0;
+    last_slot.line.ts   = '0;
     last_slot.line.gaps = '0;
     last_slot.line.taps = '0;
-    front_slot         = last_slot;
-    ahead_slot         = last_slot;
+    front_slot          = last_slot;
+    ahead_slot          = last_slot;
     source_valid       = 1'b0;
     source_idle        = 0;
     source_ptr         = '0;
