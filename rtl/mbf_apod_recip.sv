@@ -38,7 +38,6 @@ module mbf_apod_recip
   localparam int ERROR_SHIFT = 15;
   localparam int ERROR_W = 32;
   localparam int MULTIPLIER_W = DIGITS * DIGIT_W;
-  localparam int DIGIT_PRODUCT_W = RECIP_W + DIGIT_W;
   localparam int RUN_CYCLES = 2 * DIGITS + 5;
 
   function automatic logic [DEPTH_W-1:0] depth_floor(logic [DEPTH_W-1:0] depth);
@@ -183,9 +182,10 @@ module mbf_apod_recip
   // --------------------------------------------------------------------------
   // Running line: one Newton step per zone, y' = y (2 - r y)
   // --------------------------------------------------------------------------
-  // Each product is formed a digit per cycle from the top digit down. The
-  // 28x8 digit product is registered and added in the next cycle to the
-  // accumulator shifted by one digit, so a step takes 13 cycles from i_take.
+  // Each product is formed whole in three registered stages: the 14-by-8-bit
+  // piece products, their sum in two halves at PRODUCT_LOW_W and the join.
+  // The states still count four cycles a product, so a step takes 13 cycles
+  // from i_take and the product is in product_r two cycles before it is read.
   typedef enum logic [2:0] {
     RUN_IDLE,
     RUN_PRODUCT,
@@ -196,24 +196,80 @@ module mbf_apod_recip
     RUN_RESULT
   } run_state_e;
 
+  localparam int RECIP_PIECE_W = RECIP_W / 2;
+  localparam int RECIP_PIECES = RECIP_W / RECIP_PIECE_W;
+  localparam int PIECES = RECIP_PIECES * DIGITS;
+  localparam int PIECE_PRODUCT_W = RECIP_PIECE_W + DIGIT_W;
+  localparam int PRODUCT_LOW_W = PRODUCT_W_FULL / 2;
+  localparam int PRODUCT_HIGH_W = PRODUCT_W_FULL - PRODUCT_LOW_W;
+  localparam int LOW_SUM_W = PRODUCT_LOW_W + $clog2(PIECES + 1);
+
   run_state_e                       run_state_r;
   logic       [   DEPTH_STEP_W-1:0] run_step_r;
   logic       [        DEPTH_W-1:0] run_depth_r;
   logic       [        RECIP_W-1:0] run_recip_r;
   logic       [        RECIP_W-1:0] run_copy_r;
   logic                             run_valid_r;
-  logic       [ $clog2(DIGITS)-1:0] digit_count_r;
+  logic       [ $clog2(DIGITS)-1:0] step_count_r;
   logic       [   MULTIPLIER_W-1:0] multiplier_r;
-  logic       [DIGIT_PRODUCT_W-1:0] product_r;
+  logic       [PIECE_PRODUCT_W-1:0] piece_r         [PIECES];
   logic                             product_valid_r;
-  logic       [ PRODUCT_W_FULL-1:0] accumulator_r;
+  logic       [      LOW_SUM_W-1:0] low_sum;
+  logic       [ PRODUCT_HIGH_W-1:0] high_sum;
+  logic       [      LOW_SUM_W-1:0] low_sum_r;
+  logic       [ PRODUCT_HIGH_W-1:0] high_sum_r;
+  logic                             sum_valid_r;
+  logic       [ PRODUCT_W_FULL-1:0] product_r;
   logic       [        ERROR_W-1:0] correction;
   logic       [        RECIP_W-1:0] result;
 
   // r y is near 2^45, so 2^46 - r y carries the correction with 30 fraction bits
   assign correction = ERROR_W'((((PRODUCT_W_FULL + 1)'(1) << 46)
-                    - (PRODUCT_W_FULL + 1)'(accumulator_r)) >> ERROR_SHIFT);
-  assign result = RECIP_W'(accumulator_r >> (46 - ERROR_SHIFT - 1));
+                    - (PRODUCT_W_FULL + 1)'(product_r)) >> ERROR_SHIFT);
+  assign result = RECIP_W'(product_r >> (46 - ERROR_SHIFT - 1));
+
+  // Piece products
+  always_ff @(posedge i_clk) begin
+    if (run_state_r == RUN_PRODUCT || run_state_r == RUN_CORRECT) begin
+      for (int i = 0; i < RECIP_PIECES; i++) begin
+        for (int j = 0; j < DIGITS; j++) begin
+          piece_r[i*DIGITS+j] <= run_recip_r[i*RECIP_PIECE_W+:RECIP_PIECE_W]
+                                 * multiplier_r[j*DIGIT_W+:DIGIT_W];
+        end
+      end
+    end
+  end
+
+  // Sum in two halves
+  always_comb begin
+    logic [PRODUCT_W_FULL-1:0] term;
+    low_sum  = '0;
+    high_sum = '0;
+    for (int i = 0; i < RECIP_PIECES; i++) begin
+      for (int j = 0; j < DIGITS; j++) begin
+        term     = PRODUCT_W_FULL'(piece_r[i*DIGITS+j]) << (i * RECIP_PIECE_W + j * DIGIT_W);
+        low_sum  = low_sum + LOW_SUM_W'(term[PRODUCT_LOW_W-1:0]);
+        high_sum = high_sum + term[PRODUCT_W_FULL-1:PRODUCT_LOW_W];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (product_valid_r) begin
+      low_sum_r  <= low_sum;
+      high_sum_r <= high_sum;
+    end
+  end
+
+  // Join
+  always_ff @(posedge i_clk) begin
+    if (sum_valid_r) begin
+      product_r <= {
+        high_sum_r + PRODUCT_HIGH_W'(low_sum_r[LOW_SUM_W-1:PRODUCT_LOW_W]),
+        low_sum_r[PRODUCT_LOW_W-1:0]
+      };
+    end
+  end
 
   // run_depth_r holds the depth of the zone that the next step is for, so
   // i_take loads the multiplier without an adder in its path.
@@ -225,11 +281,10 @@ module mbf_apod_recip
       run_recip_r     <= '0;
       run_copy_r      <= '0;
       run_valid_r     <= 1'b0;
-      digit_count_r   <= '0;
+      step_count_r    <= '0;
       multiplier_r    <= '0;
-      product_r       <= '0;
       product_valid_r <= 1'b0;
-      accumulator_r   <= '0;
+      sum_valid_r     <= 1'b0;
     end else if (i_switch) begin
       run_state_r     <= RUN_IDLE;
       run_step_r      <= seed_step_r;
@@ -238,30 +293,25 @@ module mbf_apod_recip
       run_copy_r      <= seed_r[SEEDS-1];
       run_valid_r     <= 1'b1;
       product_valid_r <= 1'b0;
+      sum_valid_r     <= 1'b0;
     end else begin
-      // Digit product into the accumulator
       product_valid_r <= run_state_r == RUN_PRODUCT || run_state_r == RUN_CORRECT;
-      if (product_valid_r) begin
-        accumulator_r <= (accumulator_r << DIGIT_W) + PRODUCT_W_FULL'(product_r);
-      end
+      sum_valid_r     <= product_valid_r;
 
       case (run_state_r)
         RUN_IDLE: begin
           if (i_take) begin
-            run_depth_r   <= run_depth_r + (DEPTH_W'(run_step_r) << ZONE_SHIFT);
-            multiplier_r  <= MULTIPLIER_W'(depth_floor(run_depth_r));
-            accumulator_r <= '0;
-            digit_count_r <= '0;
-            run_valid_r   <= 1'b0;
-            run_state_r   <= RUN_PRODUCT;
+            run_depth_r  <= run_depth_r + (DEPTH_W'(run_step_r) << ZONE_SHIFT);
+            multiplier_r <= MULTIPLIER_W'(depth_floor(run_depth_r));
+            step_count_r <= '0;
+            run_valid_r  <= 1'b0;
+            run_state_r  <= RUN_PRODUCT;
           end
         end
 
         RUN_PRODUCT, RUN_CORRECT: begin
-          product_r     <= run_recip_r * multiplier_r[MULTIPLIER_W-1-:DIGIT_W];
-          multiplier_r  <= multiplier_r << DIGIT_W;
-          digit_count_r <= digit_count_r + 1'b1;
-          if (&digit_count_r) begin
+          step_count_r <= step_count_r + 1'b1;
+          if (&step_count_r) begin
             run_state_r <= (run_state_r == RUN_PRODUCT) ? RUN_PRODUCT_SUM : RUN_CORRECT_SUM;
           end
         end
@@ -271,9 +321,8 @@ module mbf_apod_recip
         end
 
         RUN_ERROR: begin
-          multiplier_r  <= correction;
-          accumulator_r <= '0;
-          run_state_r   <= RUN_CORRECT;
+          multiplier_r <= correction;
+          run_state_r  <= RUN_CORRECT;
         end
 
         RUN_CORRECT_SUM: begin
@@ -320,6 +369,12 @@ module mbf_apod_recip
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       run_state_r == RUN_IDLE || run_state_r == RUN_ERROR || run_state_r == RUN_RESULT
       |-> !product_valid_r);
+
+  // The error term and the result read a product of the operands they hold
+  a_product_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      run_state_r == RUN_ERROR || run_state_r == RUN_RESULT
+      |-> product_r == PRODUCT_W_FULL'(run_recip_r) * PRODUCT_W_FULL'(multiplier_r));
 `endif
 
 endmodule
