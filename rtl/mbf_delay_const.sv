@@ -42,9 +42,12 @@ module mbf_delay_const
   localparam int TERMS = A_PIECES * B_PIECES;
   localparam int PART_W = 2 * PIECE_W + 2;
   localparam int LOW_W = DOT_W / 2;
-  localparam int DOT_HIGH_W = DOT_W - LOW_W;
   localparam int ORIGIN_HIGH_W = P_W - LOW_W;
-  localparam int DOT_LOW_SUM_W = LOW_W + $clog2(2 * TERMS + 1);
+  localparam int MID_W = (DOT_W - LOW_W) / 2;
+  localparam int HIGH_W = DOT_W - LOW_W - MID_W;
+  localparam int CARRY_W = $clog2(2 * TERMS + 2);
+  localparam int LOW_SUM_W = LOW_W + CARRY_W;
+  localparam int MID_SUM_W = MID_W + CARRY_W;
   localparam int ORIGIN_LOW_SUM_W = LOW_W + $clog2(TERMS + 1);
   localparam int R0_W = DEPTH_INDEX_W + DEPTH_STEP_W;
   localparam int STEP_LOW_W = DEPTH_STEP_W / 2;
@@ -286,14 +289,30 @@ module mbf_delay_const
     return $signed({1'b0, value[index*PIECE_W+:PIECE_W]});
   endfunction
 
+  logic signed [PIECE_W:0] a_x_piece[A_PIECES];
+  logic signed [PIECE_W:0] a_z_piece[A_PIECES];
+  logic signed [PIECE_W:0] b_x_piece[B_PIECES];
+  logic signed [PIECE_W:0] b_z_piece[B_PIECES];
+
+  always_comb begin
+    for (int i = 0; i < A_PIECES; i++) begin
+      a_x_piece[i] = a_piece(a_x_r, i);
+      a_z_piece[i] = a_piece(a_z_r, i);
+    end
+    for (int j = 0; j < B_PIECES; j++) begin
+      b_x_piece[j] = b_piece(b_x_r, j);
+      b_z_piece[j] = b_piece(b_z_r, j);
+    end
+  end
+
   logic signed [PART_W-1:0] part_x_r[TERMS];
   logic signed [PART_W-1:0] part_z_r[TERMS];
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < A_PIECES; i++) begin
       for (int j = 0; j < B_PIECES; j++) begin
-        part_x_r[i*B_PIECES+j] <= a_piece(a_x_r, i) * b_piece(b_x_r, j);
-        part_z_r[i*B_PIECES+j] <= a_piece(a_z_r, i) * b_piece(b_z_r, j);
+        part_x_r[i*B_PIECES+j] <= a_x_piece[i] * b_x_piece[j];
+        part_z_r[i*B_PIECES+j] <= a_z_piece[i] * b_z_piece[j];
       end
     end
   end
@@ -301,50 +320,86 @@ module mbf_delay_const
   // --------------------------------------------------------------------------
   // Sum register
   // --------------------------------------------------------------------------
-  // The dot product and the product of x each get their rounding term and
-  // are summed in two halves at LOW_W, which the next stage joins, so that
-  // no stage carries across the whole word.
-  logic [           DOT_W-1:0] dot_round;
+  // The dot product is summed in three fields (LOW_W, MID_W and HIGH_W bits),
+  // the lower two with their own carry bits, and the next stage adds both
+  // carries in one sum, as long as the join of two halves. The product of x
+  // is summed in two halves at LOW_W.
+  //
+  // Each piece product enters the dot product with its sign bit inverted,
+  // which makes it a positive number of PART_W bits with no sign extension.
+  // DOT_BIAS takes the added weights off again, so the upper fields sum a
+  // few short terms in place of eighteen full-width ones.
+  function automatic logic [DOT_W-1:0] dot_bias();
+    logic [DOT_W-1:0] bias;
+    bias = '0;
+    for (int i = 0; i < A_PIECES; i++) begin
+      for (int j = 0; j < B_PIECES; j++) begin
+        bias = bias - (DOT_W'(2) << ((i + j) * PIECE_W + PART_W - 1));
+      end
+    end
+    return bias;
+  endfunction
+
+  function automatic logic [DOT_W-1:0] round_term(op_kind_e op_kind);
+    case (op_kind)
+      OP_CURVE:   return DOT_W'(64'sd1 <<< 35);
+      OP_TX_BASE: return DOT_W'(1 <<< 6);
+      default:    return DOT_W'(1 <<< 20);
+    endcase
+  endfunction
+
+  localparam logic [DOT_W-1:0] DOT_BIAS = dot_bias();
+
+  logic [           DOT_W-1:0] dot_offset_r;
   logic [           DOT_W-1:0] dot_term      [2*TERMS];
-  logic [   DOT_LOW_SUM_W-1:0] dot_low;
-  logic [      DOT_HIGH_W-1:0] dot_high;
+  logic [             P_W-1:0] origin_term   [  TERMS];
+  logic [       LOW_SUM_W-1:0] dot_low;
+  logic [       MID_SUM_W-1:0] dot_mid;
+  logic [          HIGH_W-1:0] dot_high;
   logic [ORIGIN_LOW_SUM_W-1:0] origin_low;
   logic [   ORIGIN_HIGH_W-1:0] origin_high;
-  logic [   DOT_LOW_SUM_W-1:0] dot_low_r;
-  logic [      DOT_HIGH_W-1:0] dot_high_r;
+  logic [       LOW_SUM_W-1:0] dot_low_r;
+  logic [       MID_SUM_W-1:0] dot_mid_r;
+  logic [          HIGH_W-1:0] dot_high_r;
   logic [ORIGIN_LOW_SUM_W-1:0] origin_low_r;
   logic [   ORIGIN_HIGH_W-1:0] origin_high_r;
 
   assign out_kind = op_kind_e'(pipe_op_r[MUL_LATENCY-1][OP_W-1:BEAM_W]);
   assign out_beam = pipe_op_r[MUL_LATENCY-1][BEAM_W-1:0];
 
-  always_comb begin
-    case (out_kind)
-      OP_CURVE:   dot_round = DOT_W'(64'sd1 <<< 35);
-      OP_TX_BASE: dot_round = DOT_W'(1 <<< 6);
-      default:    dot_round = DOT_W'(1 <<< 20);
-    endcase
+  // The offset is chosen a cycle ahead, with the piece products, to keep the
+  // decode of the kind out of the sum
+  always_ff @(posedge i_clk) begin
+    dot_offset_r <= round_term(op_kind_e'(pipe_op_r[MUL_LATENCY-2][OP_W-1:BEAM_W])) + DOT_BIAS;
   end
 
   always_comb begin
     for (int i = 0; i < A_PIECES; i++) begin
       for (int j = 0; j < B_PIECES; j++) begin
-        dot_term[i*B_PIECES+j]       = DOT_W'(part_x_r[i*B_PIECES+j]) << ((i + j) * PIECE_W);
-        dot_term[TERMS+i*B_PIECES+j] = DOT_W'(part_z_r[i*B_PIECES+j]) << ((i + j) * PIECE_W);
+        dot_term[i*B_PIECES+j] = DOT_W'({~part_x_r[i*B_PIECES+j][PART_W-1],
+                                         part_x_r[i*B_PIECES+j][PART_W-2:0]})
+                                 << ((i + j) * PIECE_W);
+        dot_term[TERMS+i*B_PIECES+j] = DOT_W'({~part_z_r[i*B_PIECES+j][PART_W-1],
+                                               part_z_r[i*B_PIECES+j][PART_W-2:0]})
+                                       << ((i + j) * PIECE_W);
+        origin_term[i*B_PIECES+j] = P_W'(part_x_r[i*B_PIECES+j]) << ((i + j) * PIECE_W);
       end
     end
 
-    dot_low     = DOT_LOW_SUM_W'(dot_round[LOW_W-1:0]);
-    dot_high    = dot_round[DOT_W-1:LOW_W];
+    dot_low  = LOW_SUM_W'(dot_offset_r[LOW_W-1:0]);
+    dot_mid  = MID_SUM_W'(dot_offset_r[LOW_W+:MID_W]);
+    dot_high = dot_offset_r[DOT_W-1-:HIGH_W];
+    for (int t = 0; t < 2 * TERMS; t++) begin
+      dot_low  = dot_low + LOW_SUM_W'(dot_term[t][LOW_W-1:0]);
+      dot_mid  = dot_mid + MID_SUM_W'(dot_term[t][LOW_W+:MID_W]);
+      dot_high = dot_high + dot_term[t][DOT_W-1-:HIGH_W];
+    end
+
     origin_low  = ORIGIN_LOW_SUM_W'(1 <<< 24);
     origin_high = '0;
-    for (int t = 0; t < 2 * TERMS; t++) begin
-      dot_low  = dot_low + DOT_LOW_SUM_W'(dot_term[t][LOW_W-1:0]);
-      dot_high = dot_high + dot_term[t][DOT_W-1:LOW_W];
-    end
     for (int t = 0; t < TERMS; t++) begin
-      origin_low  = origin_low + ORIGIN_LOW_SUM_W'(dot_term[t][LOW_W-1:0]);
-      origin_high = origin_high + dot_term[t][P_W-1:LOW_W];
+      origin_low  = origin_low + ORIGIN_LOW_SUM_W'(origin_term[t][LOW_W-1:0]);
+      origin_high = origin_high + origin_term[t][P_W-1:LOW_W];
     end
   end
 
@@ -352,12 +407,20 @@ module mbf_delay_const
     sum_kind_r    <= out_kind;
     sum_beam_r    <= out_beam;
     dot_low_r     <= dot_low;
+    dot_mid_r     <= dot_mid;
     dot_high_r    <= dot_high;
     origin_low_r  <= origin_low;
     origin_high_r <= origin_high;
   end
 
-  assign dot = {dot_high_r + DOT_HIGH_W'(dot_low_r[DOT_LOW_SUM_W-1:LOW_W]), dot_low_r[LOW_W-1:0]};
+  // The two carries sit in separate bits of one word, since CARRY_W < MID_W
+  assign dot = {dot_high_r, dot_mid_r[MID_W-1:0], dot_low_r[LOW_W-1:0]} + DOT_W'({
+    dot_mid_r[MID_SUM_W-1:MID_W],
+    (MID_W - CARRY_W)'(0),
+    dot_low_r[LOW_SUM_W-1:LOW_W],
+    LOW_W'(0)
+  });
+
   assign origin_sum = {
     origin_high_r + ORIGIN_HIGH_W'(origin_low_r[ORIGIN_LOW_SUM_W-1:LOW_W]), origin_low_r[LOW_W-1:0]
   };
@@ -458,6 +521,20 @@ module mbf_delay_const
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_start |=> (kind != OP_CURVE && kind != OP_TX_STEP) [* 2])
   else $error("mbf_delay_const: scaled directions read before they are formed");
+
+  // The sum stage gives the whole dot product of the operands two cycles
+  // after they are registered
+  logic signed [DOT_W-1:0] dot_expected;
+
+  assign dot_expected = DOT_W'(a_x_r) * DOT_W'(b_x_r) + DOT_W'(a_z_r) * DOT_W'(b_z_r);
+
+  a_dot_product :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_valid_r |-> dot == $past(
+      dot_expected, 2
+  ) + round_term(
+      sum_kind_r
+  ))
+  else $error("mbf_delay_const: dot product out of step with its operands");
 
   a_focus_before_all :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |-> o_focus_ready)
