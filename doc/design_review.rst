@@ -444,7 +444,7 @@ tests that now cover it.
        line has loaded them. The gate is formed from the registered fill
        ahead of the beam multiplexer, so the selection path is unchanged.
        The channel asserts that a clamped read with a flag reads a loaded
-       entry.
+       entry. Row B-32 replaces this fix.
      - ``dbuf`` unit test (scenario ``clamp``, a clamped pair read right
        after an overrun line and after a line of overrange samples),
        ``top_random_43``, ``min_random_86``
@@ -490,3 +490,113 @@ tests that now cover it.
      - ``comp`` unit test (late_writeback, and a check that no held
        write-back drains after its group ended), ``formal_comp_owned``,
        the bounded check ``comp/owned`` (10 cycles)
+   * - B-27
+     - The build without options misses 64 MHz by the layout estimate of
+       synthesis (-1.69 ns). The delay engine forms the scaled beam
+       directions from the line entry at its far end in one cycle, and
+       once that path is registered the aperture reciprocal's digit
+       accumulation and the beam constants' dot-product sum are the
+       latest.
+     - Medium
+     - The step and directions are copied at the start of the beam
+       constants and multiplied as registered piece products. The
+       reciprocal's Newton products are formed from registered piece
+       products over three stages, and the dot product is summed in three
+       fields of short terms. No cycle at any port changed. The clock is
+       still missed after these two attempts (README, section 6).
+     - ``delay``, ``delay_accuracy``, ``delay_accuracy_applied``,
+       ``apod``, the assertions ``a_scaled_before_use``,
+       ``a_product_ready`` and ``a_dot_product``, ``make synth-min`` and
+       ``make synth``
+   * - B-28
+     - A line across which exactly 256 ADC gaps begin (or any multiple of
+       256) is written complete on a time base that lacks those gaps,
+       because the gap count that the line carries is 8 bits wide.
+     - Serious
+     - The count is 21 bits wide, set from the longest span between a
+       trigger and the last sample its line can take (1,122,304 samples),
+       so it cannot wrap within a line. An assertion checks that span at
+       every last beat. A line is dropped with ADC when the ADC valid is
+       low in any cycle from its trigger to the cycle before its last
+       output sample.
+     - ``rel_gap_count_256``, ``rel_gap_count_257``,
+       ``min_rel_gap_count_256``, ``min_rel_gap_count_257``, the ``seq``
+       and ``cond`` unit tests (256 and 257 gaps), ``a_line_span``
+   * - B-29
+     - The block is enabled again while the DMA still owes descriptors of
+       the earlier run. Numbering returns to 0 and a final descriptor of
+       the earlier run lands on the in-progress descriptor of slot 0 of
+       the new run. Ring settings rewritten while disabled also move the
+       earlier run's late writes into the new ring.
+     - Serious
+     - Numbering returns to 0 only when nothing is owed at the first item
+       of the new run. Otherwise the run continues the numbering and sets
+       the event RESTART_SKIPPED (EVENTS bit 18). The DMA keeps its own
+       copy of the ring settings and takes the registers only at a
+       restart.
+     - ``top_enable_owed_1`` to ``_3``, ``min_enable_owed_1`` and
+       ``_2``, ``dma`` unit test, ``a_restart_nothing_owed``,
+       ``a_no_old_desc_after_restart``, ``a_settings_held``
+   * - B-30
+     - An APB write, or an AXI write response, that completes at the edge
+       after the one at which the reset port is first sampled low is lost,
+       because the handshake outputs still hold their values of normal
+       operation in that cycle.
+     - Serious
+     - ``o_pready``, ``o_pslverr``, ``o_prdata``, ``o_awvalid``,
+       ``o_wvalid``, ``o_bready`` and ``o_irq`` are gated in the cycle that
+       starts at that edge, each by its own copy of the reset register.
+     - ``top_reset_edge_apb``, ``top_reset_edge_axi``,
+       ``min_reset_edge_apb``, ``min_reset_edge_axi``,
+       ``a_ports_quiet_in_reset`` and the testbench's ``a_quiet_in_reset``
+   * - B-31
+     - The unit testbenches of the delay buffer and the aperture engine
+       build a readiness formed in the cycle of use, which no shipped build
+       has, so the registered readiness that both builds use has no unit
+       test.
+     - Medium
+     - The parameter is removed. Both unit testbenches model a front that
+       announces each beat a cycle ahead and drive the shipped form. The
+       readiness of the current cycle stays only as the reference of the
+       assertions.
+     - ``dbuf``, ``apod``, ``a_ready_ahead``
+   * - B-32
+     - A clamped window read (a weighted pair more than 15 samples above
+       its base) reports the flags of the sample at base + 15 once the
+       line has loaded that entry and none before, so the cause (WINDOW or
+       OVERRUN) and the overrange count depend on load timing that the
+       bit-true model cannot see. The overrange count of such a line was
+       44 to 51 too high in the unit test.
+     - Medium
+     - A clamped pair raises WINDOW and nothing else. It never reports the
+       lost or overrange flag of its sample, loaded or not. This replaces
+       the fix of row B-23.
+     - ``rel_window_clamp``, ``min_rel_window_clamp``, ``dbuf`` unit test
+       (scenario ``clamp_flags``), ``a_clamp_no_flags``
+   * - B-33
+     - The proofs of the line context store run with six event sources
+       while ``mbf_top`` gives it seven, whose overrange sum is one bit
+       wider. The unbounded proof of spaced triggers took up to 462 s,
+       past the 5 minutes set for a job. Seven ports between units have no
+       budgets of their own, so a unit laid out alone times them with the
+       top-level 5.0 ns.
+     - Low
+     - The context store is proved at seven sources. The spaced-trigger
+       task is proved by k-induction at depth 6 with three lemmas and
+       every property of the harness. The seven ports have budgets in
+       ``syn/mbf.sdc`` by the rule of the other pairs.
+     - ``lctx/own``, ``lctx/status``, ``lctx/ctx``, ``lctx/cfg``,
+       ``seq/spaced``, ``formal_lctx``, ``formal_seq``, ``make
+       synth-unit``
+   * - B-34
+     - The sequencer, the aperture engine and the register file hold more
+       than 600 lines of logic each, RTL files differ from the formatter's
+       output, and the RAM wrappers carry no assertions.
+     - Low
+     - The three units are split along their own sub-functions with no
+       cycle changed at their ports. Every RTL file is kept as the
+       formatter writes it with committed options, and ``make lint``
+       checks it. The RAM wrappers assert the address range, known
+       controls and their port rules.
+     - ``seq``, ``apod``, ``regs``, ``ram`` and the top-level tests,
+       mutants M03, M12, M23, M27 and M39, ``make lint``
