@@ -219,6 +219,7 @@ module mbf_apod
         .WIDTH(BOUND_WORD_W)
     ) u_store (
         .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_wr_en  (bound_valid && bound_channel[LANE_W-1:0] == LANE_W'(j)),
         .i_wr_addr({~line_set, SLOT_W'(bound_channel >> LANE_W)}),
         .i_wr_data(bound_word),

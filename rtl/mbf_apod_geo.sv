@@ -217,6 +217,7 @@ module mbf_apod_geo
         .WIDTH(GATE_WORD_W)
     ) u_store (
         .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_wr_en  (geo4_valid_r && geo4_channel_r[LANE_W-1:0] == LANE_W'(j)),
         .i_wr_addr({~i_line_set, SLOT_W'(geo4_channel_r >> LANE_W)}),
         .i_wr_data(gate_word),

@@ -362,6 +362,7 @@ module mbf_comp
           .WIDTH(MACRO_W)
       ) u_ram (
           .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
           .i_en   (ram_en[p]),
           .i_we   (ram_we[p]),
           .i_addr (ram_addr[p]),

@@ -161,6 +161,7 @@ module mbf_dbuf_chan
       .WIDTH(RING_WORD_W)
   ) u_ring (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (i_write | request),
       .i_we   (i_write),
       .i_addr (ring_addr),

@@ -152,6 +152,7 @@ module mbf_dma
       .WIDTH(AXI_DATA_W)
   ) u_fifo (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_wr_en  (ram_wr_en),
       .i_wr_addr(ram_wr_addr),
       .i_wr_data(ram_wr_data),

@@ -8,6 +8,7 @@ module mbf_ram_sp #(
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              i_clk,
+    input  logic              i_rst_n,
     input  logic              i_en,
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_addr,
@@ -142,11 +143,12 @@ module mbf_ram_sp #(
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  // The wrapper has no reset, so the checks hold from the first clock edge.
+  // The reset port serves the checks alone, because control state ahead of
+  // the wrapper is unknown until the unit's reset has taken effect.
   // An unknown i_we would drive both the write and the read enable of the
   // macro unknown, where the macro allows only one of them.
   property p_enable_known;
-    @(posedge i_clk) !$isunknown(
+    @(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
         i_en
     );
   endproperty
@@ -155,7 +157,7 @@ module mbf_ram_sp #(
   else $error("mbf_ram_sp: unknown enable");
 
   property p_access_known;
-    @(posedge i_clk) i_en |-> !$isunknown(
+    @(posedge i_clk) disable iff (!i_rst_n) i_en |-> !$isunknown(
         {i_we, i_addr}
     );
   endproperty
@@ -164,14 +166,14 @@ module mbf_ram_sp #(
   else $error("mbf_ram_sp: unknown write enable or address %h", i_addr);
 
   property p_address_range;
-    @(posedge i_clk) i_en |-> (int'(i_addr) < DEPTH);
+    @(posedge i_clk) disable iff (!i_rst_n) i_en |-> (int'(i_addr) < DEPTH);
   endproperty
   a_address_range :
   assert property (p_address_range)
   else $error("mbf_ram_sp: address %0d past depth %0d", i_addr, DEPTH);
 
   property p_write_known;
-    @(posedge i_clk) (i_en && i_we) |-> !$isunknown(
+    @(posedge i_clk) disable iff (!i_rst_n) (i_en && i_we) |-> !$isunknown(
         {i_wmask, i_wdata & i_wmask}
     );
   endproperty

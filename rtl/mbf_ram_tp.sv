@@ -8,6 +8,7 @@ module mbf_ram_tp #(
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              i_clk,
+    input  logic              i_rst_n,
     input  logic              i_wr_en,
     input  logic [ADDR_W-1:0] i_wr_addr,
     input  logic [ WIDTH-1:0] i_wr_data,
@@ -88,9 +89,10 @@ module mbf_ram_tp #(
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  // The wrapper has no reset, so the checks hold from the first clock edge
+  // The reset port serves the checks alone, because control state ahead of
+  // the wrapper is unknown until the unit's reset has taken effect
   property p_enable_known;
-    @(posedge i_clk) !$isunknown(
+    @(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
         {i_wr_en, i_rd_en}
     );
   endproperty
@@ -99,7 +101,7 @@ module mbf_ram_tp #(
   else $error("mbf_ram_tp: unknown write or read enable");
 
   property p_write_known;
-    @(posedge i_clk) i_wr_en |-> !$isunknown(
+    @(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> !$isunknown(
         {i_wr_addr, i_wr_data}
     );
   endproperty
@@ -108,7 +110,7 @@ module mbf_ram_tp #(
   else $error("mbf_ram_tp: unknown write address %h or data", i_wr_addr);
 
   property p_read_known;
-    @(posedge i_clk) i_rd_en |-> !$isunknown(
+    @(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> !$isunknown(
         i_rd_addr
     );
   endproperty
@@ -117,14 +119,14 @@ module mbf_ram_tp #(
   else $error("mbf_ram_tp: unknown read address");
 
   property p_write_range;
-    @(posedge i_clk) i_wr_en |-> (int'(i_wr_addr) < DEPTH);
+    @(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> (int'(i_wr_addr) < DEPTH);
   endproperty
   a_write_range :
   assert property (p_write_range)
   else $error("mbf_ram_tp: write address %0d past depth %0d", i_wr_addr, DEPTH);
 
   property p_read_range;
-    @(posedge i_clk) i_rd_en |-> (int'(i_rd_addr) < DEPTH);
+    @(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> (int'(i_rd_addr) < DEPTH);
   endproperty
   a_read_range :
   assert property (p_read_range)
@@ -134,7 +136,7 @@ module mbf_ram_tp #(
   // same cycle and returns unknown data. The rule is kept for the flop mapping
   // too, so that a unit behaves alike on either mapping.
   property p_no_read_during_write;
-    @(posedge i_clk) (i_wr_en && i_rd_en) |-> (i_wr_addr != i_rd_addr);
+    @(posedge i_clk) disable iff (!i_rst_n) (i_wr_en && i_rd_en) |-> (i_wr_addr != i_rd_addr);
   endproperty
   a_no_read_during_write :
   assert property (p_no_read_during_write)

@@ -153,6 +153,7 @@ module mbf_regs_ram
         .WIDTH(64)
     ) u_line (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_en   (lt_en[b]),
         .i_we   (lt_we[b]),
         .i_addr (lt_addr[b]),
@@ -286,6 +287,7 @@ module mbf_regs_ram
       .WIDTH(64)
   ) u_position (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (geo_en && !normal_we),
       .i_we   (pos_we),
       .i_addr (pos_addr),
@@ -299,6 +301,7 @@ module mbf_regs_ram
       .WIDTH(32)
   ) u_normal (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (geo_en && !pos_we),
       .i_we   (normal_we),
       .i_addr (normal_addr),

@@ -96,6 +96,7 @@ module mbf_tap_delay
         .WIDTH(RAM_W)
     ) u_ram (
         .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_wr_en  (i_valid),
         .i_wr_addr(write_addr_r),
         .i_wr_data(RAM_W'(in_beat)),

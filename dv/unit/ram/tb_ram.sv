@@ -93,6 +93,7 @@ module tb_ram;
       .WIDTH(128)
   ) u_tp (
       .i_clk    (clk),
+      .i_rst_n(rst_n),
       .i_wr_en  (tp_wr_en),
       .i_wr_addr(tp_wr_addr),
       .i_wr_data(tp_wr_data),

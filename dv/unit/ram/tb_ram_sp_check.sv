@@ -32,6 +32,7 @@ module tb_ram_sp_check #(
       .WIDTH(WIDTH)
   ) u_dut (
       .i_clk  (i_clk),
+      .i_rst_n(1'b1),
       .i_en   (en),
       .i_we   (we),
       .i_addr (addr),
