@@ -516,15 +516,20 @@ module mbf_dbuf_chan
 
   ptr_t base_last_r;
   logic restart_last_r;
+  logic reset_last_r;
 
   always_ff @(posedge i_clk) begin
     base_last_r    <= base_r;
     restart_last_r <= i_restart;
+    reset_last_r   <= !i_rst_n;
   end
 
+  // The kept base has no reset, so the step is not checked across a reset
+  // edge. The disable condition alone misses this when the reset lasts one or
+  // two edges.
   a_base_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !restart_last_r |-> (base_r - base_last_r) <= ptr_t'(1));
+      !restart_last_r && !reset_last_r |-> (base_r - base_last_r) <= ptr_t'(1));
 `endif
 
 endmodule

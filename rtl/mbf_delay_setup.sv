@@ -408,9 +408,12 @@ module mbf_delay_setup
       at_root_r <= {at_root_r[ROOT_TO_OUT-1:1], at_root};
     end
 
+    // A slot seen in the cycle that starts at edge A is cleared at the next
+    // edge. The disable condition lets that cycle through after a reset of one
+    // edge, so the sampled reset register must be high as well.
     a_result_aligned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     slot_r[ROOT_STAGE].valid
+                     i_rst_n && slot_r[ROOT_STAGE].valid
                      |-> ##ROOT_TO_OUT o_res_valid && at_out == at_root_r[ROOT_TO_OUT])
     else $error("mbf_delay_setup: result of beam %0d out of step with its root", b);
 

@@ -533,9 +533,12 @@ module mbf_dma_issue
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  // The AW valid is gated at the port from edge A and falls at edge A + 1
+  // without a handshake. After a reset of one edge the disable condition no
+  // longer covers edge A + 1, so the sampled reset register leaves it out.
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_awvalid && !i_awready |=> o_awvalid && $stable(
+      i_rst_n && o_awvalid && !i_awready |=> o_awvalid && $stable(
       o_awaddr
   ) && $stable(
       o_awlen

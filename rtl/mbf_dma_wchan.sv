@@ -185,9 +185,12 @@ module mbf_dma_wchan
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_valid && head.kind == WCMD_DATA |-> head_count <= WORD_COUNT_W'(AXI_BURST_BEATS));
 
+  // The W valid is gated at the port from edge A and falls at edge A + 1
+  // without a handshake. After a reset of one edge the disable condition no
+  // longer covers edge A + 1, so the sampled reset register leaves it out.
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wvalid && !i_wready |=> o_wvalid && $stable(
+      i_rst_n && o_wvalid && !i_wready |=> o_wvalid && $stable(
       o_wdata
   ) && $stable(
       o_wlast

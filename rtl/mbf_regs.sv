@@ -425,22 +425,28 @@ module mbf_regs
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  // The disable condition reads the reset register after the edge, which
+  // after a reset of one edge leaves the cycle that starts at edge A checked.
+  // The register file still holds the transfer in that cycle while the master
+  // has already ended it. The transfer checks therefore also need the sampled
+  // reset register high.
   property p_pready_only_in_access;
-    @(posedge i_clk) disable iff (!i_rst_n) o_pready |-> access;
+    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_pready |-> access;
   endproperty
   a_pready_only_in_access :
   assert property (p_pready_only_in_access)
   else $error("mbf_regs: PREADY outside an access phase");
 
   property p_read_wait_in_access;
-    @(posedge i_clk) disable iff (!i_rst_n) read_wait_r |-> (access && !i_pwrite && in_ram);
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && read_wait_r |-> (access && !i_pwrite && in_ram);
   endproperty
   a_read_wait_in_access :
   assert property (p_read_wait_in_access)
   else $error("mbf_regs: memory read data with no read waiting");
 
   property p_commit_in_access;
-    @(posedge i_clk) disable iff (!i_rst_n) commit_r |-> (access && i_pwrite && o_pready && !o_pslverr
+    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && commit_r |-> (access && i_pwrite && o_pready && !o_pslverr
         && (i_paddr[APB_ADDR_W-1:2] == addr_r) && (i_pwdata == wdata_r) && (i_pstrb == strb_r));
   endproperty
   a_commit_in_access :
