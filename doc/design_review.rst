@@ -600,3 +600,17 @@ tests that now cover it.
        controls and their port rules.
      - ``seq``, ``apod``, ``regs``, ``ram`` and the top-level tests,
        mutants M03, M12, M23, M27 and M39, ``make lint``
+   * - B-35
+     - A reset one edge long in mid-traffic makes assertions of the register
+       file, the DMA, the delay engine's setup and the delay buffer fire,
+       while every check at the ports passes. They were disabled only while
+       the reset register is low, so they judged the cycle that starts at
+       the first reset edge, in which the port gates hold the handshake
+       outputs low, and the delay buffer's step check compared with a copy
+       of the base from before the reset.
+     - Low
+     - The checks also leave out the cycle after a sampled reset, and the
+       step check skips the edge that follows a reset edge. No logic
+       changed, and the checks are unchanged in normal operation.
+     - ``top_reset_edge_apb_1``, ``top_reset_edge_axi_1``,
+       ``min_reset_edge_apb_1``, ``min_reset_edge_axi_1``
