@@ -275,9 +275,15 @@ samples are therefore at most max(L + 16, 144) cycles apart, with 144 =
 this interval, where L is the length of the previous accepted line. The front
 keeps up with lines fired at exactly this interval, because the delay from a
 trigger to its line's first output sample then never grows from one line to
-the next. A trigger that arrives sooner sets the EARLY_TRIGGER status bit and
-the early flag of its line. It is still accepted, and the firing queue and
-the ring absorb the backlog until the ring overruns (section 4.5).
+the next. This holds when each line's first needed sample (the newest sample
+read by a needed pair of its output sample 0) follows its trigger no sooner
+than the line ahead's. Otherwise the interval must grow by the difference, or
+the line waits for the line ahead. A line that waits is not flagged as early.
+Its output is late by the wait, and it can be dropped with OVERRUN when the
+wait raises the lag of its samples past the limits of section 4.5. A trigger
+that arrives sooner sets the EARLY_TRIGGER status bit and the early flag of
+its line. It is still accepted, and the firing queue and the ring absorb the
+backlog until the ring overruns (section 4.5).
 
 4.5 Ring overrun
 ----------------
@@ -480,7 +486,10 @@ WALK_POS only while no trigger waits in the intake either (case E3).
    0x028   FRAME_LEN     RW*     0x1         [8:0] line-table entries per frame, 1 to 256
    0x02C   WALK_POS      RW*     0x0         [7:0] entry that the next trigger is checked
                                              against; reads the current walk position
-   0x030   COND          RW      0x100       [3:0] DC high-pass shift, [8] high-pass bypass
+   0x030   COND          RW      0x100       [3:0] DC high-pass shift, [8] high-pass bypass.
+                                             A write applies from the sample presented at
+                                             the ADC lanes in the cycle before its PREADY
+                                             cycle
    0x040   RING_BASE     RW*     0x0         [31:8] frame-ring base address, [7:0] read 0
    0x044   SLOT_STRIDE   RW*     0x0         [31:8] slot stride in bytes, [7:0] read 0
    0x048   SLOT_COUNT    RW*     0x1         [15:0] slots in the frame ring, at least 1
@@ -500,8 +509,10 @@ WALK_POS only while no trigger waits in the intake either (case E3).
 ~~~~~~~~~~~~~~
 
 LINE_COUNT counts descriptor events with cause NONE and DROP_COUNT those with
-any other cause, one cycle after the event. A write loads the counter, and an
-event in the cycle of the write is not counted.
+any other cause. A final or BUSY descriptor is counted at the edge after the
+one that sets its event bits (section 5.3.2). A write loads the counter at
+the edge that ends its PREADY cycle, and a descriptor that would be counted
+at that edge or at the next one is not counted.
 
 5.3.2 Events and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -519,7 +530,8 @@ below.
    1-10    DROP_<cause>           Descriptor with drop cause n (1 SEQUENCE,
                                   2 BUSY, 3 CONFIG, 4 OVERRUN, 5 WINDOW, 6 DELAY,
                                   7 ADC, 8 OVERFLOW, 9 AXI, 10 COMPOUND)
-   11      DESC_ERROR             AXI error response on a descriptor write
+   11      DESC_ERROR             AXI error response on a final or BUSY
+                                  descriptor write
    12      EARLY_TRIGGER          Trigger accepted earlier than the firing-interval
                                   rule, or a descriptor carrying that flag
    13      TRIGGER_LOST           Trigger that found its BUSY run full at
@@ -533,9 +545,14 @@ below.
                                   earlier run was still owed (section 7.1.2)
    ======  =====================  ================================================
 
+The event bits of a final or BUSY descriptor are set at the edge after the one
+that takes its write response (BVALID and BREADY high).
+
 The interrupt output is high while any bit of IRQ_PENDING is set. It follows
-EVENTS and IRQ_ENABLE with one cycle of delay, and is low in reset from edge A
-on (section 3).
+EVENTS and IRQ_ENABLE with one cycle of delay, so it rises at the edge after
+the one that sets an enabled event bit, and it follows a write to IRQ_ENABLE
+or EVENTS at the edge after the one that ends the write's PREADY cycle. It is
+low in reset from edge A on (section 3).
 
 5.4 Tables
 ----------
@@ -1028,19 +1045,25 @@ and otherwise it is a COMPOUND drop:
   OVERFLOW or AXI), the closing line included.
 
 The fields of the group's descriptor depend on how the group ended, as the
-following table shows. The other fields follow section 7.
+following table shows. The other fields follow section 7 for the item that the
+table names. When an item closes the group, the early flag, the overrange
+count and flag and the filter saturation flag are those of that item alone,
+and the compounding saturation flag is that of the whole group. The flags of
+the other members are not carried.
 
 .. table:: Descriptor of a compounding group
 
-   ===============================  ==================  =================  ==========
-   End of the group                 index, timestamp    members_minus_one  state, cause
-   ===============================  ==================  =================  ==========
-   A line closes it, complete       the closing line's  G - 1              2, 0
-   A line closes it, dropped        the closing line's  G - 1              3, COMPOUND
-   A token closes it                the token's         G - 1              3, COMPOUND
-   Broken off by the next item      the group's last    m + s of that      3, COMPOUND
-                                    item's              item
-   ===============================  ==================  =================  ==========
+   ===========================  ==================  =================  ============  ==================================
+   End of the group             index, timestamp    members_minus_one  state, cause  Other fields
+   ===========================  ==================  =================  ============  ==================================
+   A line closes it, complete   the closing line's  G - 1              2, 0          the closing line's
+   A line closes it, dropped    the closing line's  G - 1              3, COMPOUND   the closing line's
+   A token closes it            the token's         G - 1              3, COMPOUND   the token's
+   Broken off by the next item  the group's last    m + s of that      3, COMPOUND   those of a drop token (samples,
+                                item's              item                             beams_minus_one and out_mode 0),
+                                                                                     with the overrange count and flags
+                                                                                     of the group's last item
+   ===========================  ==================  =================  ============  ==================================
 
 A complete group's data is the weighted sum of its lines (datapath section 9).
 The BUSY descriptor of the group, when any trigger between the group's first
@@ -1086,7 +1109,9 @@ line. A trigger that is accepted as a line with timestamp t is early when
 (t - T) mod 2^32 < max(L + 16, 144), the interval of section 4.4. It is still
 accepted. The sequencer sets EVENTS.EARLY_TRIGGER and sends one line event
 with flags.early_trigger for the new tag in the cycle after the allocation.
-Tokens and BUSY rejects are not checked and do not move T.
+Tokens and BUSY rejects are not checked and do not move T. After reset no
+line has been accepted, so the first line is never early, and T and L are
+kept while the block is disabled.
 
 6.9 Line context store
 ----------------------
@@ -1235,9 +1260,10 @@ Bits        Field                  Content
 31:0        ``seq``                Descriptor sequence number (section 7.1.2)
 63:32       ``timestamp``          Trigger timestamp of the line. BUSY: the
                                    timestamp of the first rejected trigger
-79:64       ``samples``            Output samples the DMA received for the line
-                                   (0 in an in-progress descriptor, a token and
-                                   a BUSY descriptor)
+79:64       ``samples``            Output samples the DMA received for the line,
+                                   those discarded after a drop included (0 in
+                                   an in-progress descriptor, a token and a
+                                   BUSY descriptor)
 95:80       ``overrange_count``    Overrange count of the line. BUSY: the number
                                    of rejected triggers in the run (1 to 65,535)
 103:96      ``index``              Line-table index. BUSY: index of the entry
@@ -1252,25 +1278,28 @@ Bits        Field                  Content
 117:114     ``members_minus_one``  Member firings of a compounding group minus
                                    one, and the last place reached for a group
                                    broken off (section 6.6). 0 for a token
-                                   outside a group and a BUSY descriptor
+                                   outside a group and a BUSY descriptor. A
+                                   tap line carries its entry's field
 119:118     ``beams_minus_one``    Beams in the slot minus one (0 for a token
-                                   and a BUSY descriptor)
-120         ``out_mode``           0 beam line, 1 tap line
+                                   and a BUSY descriptor). A tap line carries
+                                   its entry's field
+120         ``out_mode``           0 beam line, 1 tap line, 0 for a token and a
+                                   BUSY descriptor
 127:121     reserved               0
 ==========  =====================  =============================================
 
 7.2.2 Descriptor states and write order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A line that carries data produces two writes to its descriptor entry. The
-in-progress descriptor (state 1, new sequence number, timestamp, index and the
-line's beam count, mode and member count, zero counts and flags) is written
-first, and no data burst of the line is issued before its write response has
-been received. The final descriptor (state 2 or 3, with the sample count,
-overrange count, flags and cause) is issued only after every data burst of the
-line has received its write response. It is issued as soon as that holds and
-does not hold back the next line, whose in-progress descriptor and data may go
-out while the previous line waits for responses.
+Every line, also one dropped before its first word, produces two writes to its
+descriptor entry. The in-progress descriptor (state 1, new sequence number,
+timestamp, index and the line's beam count, mode and member count, zero counts
+and flags) is written first, and no data burst of the line is issued before
+its write response has been received. The final descriptor (state 2 or 3, with
+the sample count, overrange count, flags and cause) is issued only after every
+data burst of the line has received its write response. It is issued as soon
+as that holds and does not hold back the next line, whose in-progress
+descriptor and data may go out while the previous line waits for responses.
 
 An in-progress descriptor is not issued before the final descriptor that last
 used the same entry (descriptor n - ``slot_count``) has been issued, so with a
@@ -1278,10 +1307,11 @@ short ring the next line waits for the previous occupant of its slot. Both use
 one AXI ID, so they reach memory in that order.
 
 A drop token produces only its final descriptor (state 3) and no slot data.
-After the final descriptor of a line whose context shows a run of triggers
-rejected as BUSY (``rejects`` not 0), the DMA writes one BUSY descriptor (state
-3, cause BUSY) with the next sequence number. Final descriptors, tokens and
-BUSY descriptors are written in descriptor order.
+This includes a line dropped at setup, which reaches the DMA as a drop token
+(section 6.3). After the final descriptor of a line whose context shows a run
+of triggers rejected as BUSY (``rejects`` not 0), the DMA writes one BUSY
+descriptor (state 3, cause BUSY) with the next sequence number. Final
+descriptors, tokens and BUSY descriptors are written in descriptor order.
 
 Together these rules mean that a slot is written only while its entry shows an
 in-progress descriptor of the line that owns the slot, and that a descriptor
@@ -1469,7 +1499,7 @@ the one that section 8.1 gives.
        missing, or a line of the group dropped for any cause
      - 10 COMPOUND
      - Group dropped, one descriptor (section 6.6)
-   * - AXI error response on a final descriptor
+   * - AXI error response on a final or BUSY descriptor
      - none
      - Status bit and interrupt only
    * - Trigger earlier than the firing-interval rule

@@ -316,11 +316,12 @@ the block. It takes ``o_gap_count`` of the last cycle with ``i_adc_valid``
 high up to the trigger's own cycle, so a gap that holds the trigger counts
 against its line wherever the trigger falls in it. Before the first valid
 sample after reset it takes 2^21 - 1, one below the count that those low
-cycles leave, because they are no gap. ``i_hp_bypass``, ``i_hp_shift``, ``i_lane_map``
-and ``i_dead_channels`` are static and may change only while the block is
-disabled. They are registered in the unit before use, and a change while
-samples flow takes effect from stage 2, 3 or 4 of the pipeline on the sample
-in flight.
+cycles leave, because they are no gap. ``i_lane_map`` and ``i_dead_channels``
+are static and may change only while the block is disabled. ``i_hp_bypass``
+and ``i_hp_shift`` may change while samples flow (interface specification,
+section 5.3). All four are registered in the unit before use, and a change
+while samples flow takes effect from stage 2, 3 or 4 of the pipeline on the
+sample in flight.
 
 3.3 Range of the gap count
 --------------------------
