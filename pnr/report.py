@@ -13,6 +13,8 @@ CHECKS = ("setup", "hold")
 
 LINE_RULES = (
     (re.compile(r"^slack (\w+) (setup|hold) (-?\d+(?:\.\d+)?)$"), "slack"),
+    (re.compile(r"^groups (\w+) (setup|hold) (\d+)$"), "groups"),
+    (re.compile(r"^worst (setup|hold) (-?\d+(?:\.\d+)?)$"), "worst"),
     (re.compile(r"^(cells|macros|nets|unrouted|drc|router_drc_lines) (\d+)$"), "count"),
     (re.compile(r"^(area|utilization) (\d+(?:\.\d+)?)$"), "figure"),
     (re.compile(r"^routed (yes|no)$"), "routed"),
@@ -37,6 +39,9 @@ SCOPE_TEXT = {"mbf_rot_lane": "one pair"}
 
 KEY_WIDTH = 24
 
+# Rounding of the timer's three decimals
+SLACK_TOLERANCE = 0.0015
+
 
 class ReportError(Exception):
     pass
@@ -59,6 +64,10 @@ def read_signoff(path):
                 continue
             if kind == "slack":
                 figures[("slack", match[1], match[2])] = float(match[3])
+            elif kind == "groups":
+                figures[("groups", match[1], match[2])] = int(match[3])
+            elif kind == "worst":
+                figures[("worst", match[1])] = float(match[2])
             elif kind == "count":
                 figures[match[1]] = int(match[2])
             elif kind == "figure":
@@ -78,9 +87,27 @@ def read_signoff(path):
         for check in CHECKS
         if ("slack", corner, check) not in figures
     ]
+    missing += [
+        f"groups {corner} {check}"
+        for corner in CORNERS
+        for check in CHECKS
+        if figures.get(("groups", corner, check), 0) == 0
+    ]
+    missing += [f"worst {check}" for check in CHECKS if ("worst", check) not in figures]
     missing += [f"latency {corner}" for corner in CORNERS if ("latency", corner) not in figures]
     if missing:
         raise ReportError(f"{path}: missing sections: {', '.join(missing)}")
+
+    # The least corner figure must be the timer's worst slack over every
+    # group and corner, or a path group was not read
+    for check in CHECKS:
+        least = min(figures[("slack", corner, check)] for corner in CORNERS)
+        worst = figures[("worst", check)]
+        if abs(least - worst) > SLACK_TOLERANCE:
+            raise ReportError(
+                f"{path}: worst {check} slack {worst:.3f} ns is not the least corner figure "
+                f"{least:.3f} ns"
+            )
     return figures
 
 

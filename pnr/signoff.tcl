@@ -22,19 +22,41 @@ proc read_text {path} {
 # ----------------------------------------------------------------------------
 # Worst slack per corner
 # ----------------------------------------------------------------------------
+# The timer prints the worst path of each path group in turn (clk, clk_unit
+# and any asynchronous group), so the slack of a corner is the least over
+# every path of its report. Each report is kept for the worst paths.
+set group_count 0
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
+    set paths_path $::env(REPORTS_DIR)/6_signoff_${check}_${corner}.rpt
     report_checks -path_delay $delay -corner $corner -group_path_count 1 \
-      -format full -digits 3 > $scratch_path
+      -endpoint_path_count 1 -format full -digits 3 > $paths_path
     set slack none
-    foreach line [split [read_text $scratch_path] "\n"] {
+    set groups 0
+    foreach line [split [read_text $paths_path] "\n"] {
       if {[regexp {^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)} $line -> value]} {
-        set slack $value
-        break
+        incr groups
+        if {$slack eq "none" || $value < $slack} {
+          set slack $value
+        }
       }
     }
     puts $signoff "slack $corner $check $slack"
+    puts $signoff "groups $corner $check $groups"
   }
+}
+
+# Worst slack over both corners, against which report.py checks the least of
+# the corner figures above
+foreach {check flag} {setup -max hold -min} {
+  report_worst_slack $flag -digits 3 > $scratch_path
+  set worst none
+  foreach line [split [read_text $scratch_path] "\n"] {
+    if {[regexp {^worst slack (?:max |min )?(-?[0-9.]+)$} $line -> value]} {
+      set worst $value
+    }
+  }
+  puts $signoff "worst $check $worst"
 }
 
 # ----------------------------------------------------------------------------

@@ -37,20 +37,20 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 # where the ports of its unit exist.
 set unit_cycle [expr {$clock_period - $clock_margin}]
 
-# Moves the maximum delays of ports from clk to clk_unit. An input also takes
-# its minimum delay from clk_unit. The minimum delay of an output stays on the
-# ideal edge of clk, because clk_unit carries the slow corner's tree, and at
-# the fast corner it would ask for hold buffers that the output's setup budget
-# cannot pay for.
+# Moves the maximum delays of ports from clk to clk_unit. The minimum delays
+# of inputs and outputs stay on the ideal edge of clk. clk_unit carries the
+# slow corner's tree, and at the fast corner the same tree is less than half
+# as long, so a minimum delay on clk_unit would give hold credit that no
+# launch in the block gives. Hold across the ports between units is therefore
+# timed from the ideal edge here and left to the assembled block.
 set unit_budget_count 0
 
 proc set_unit_budget {direction max_delay ports} {
-  global input_min unit_budget_count
+  global unit_budget_count
   incr unit_budget_count
   if {$direction eq "input"} {
-    unset_input_delay -clock clk $ports
-    set_input_delay -clock clk_unit -max $max_delay $ports
-    set_input_delay -clock clk_unit -min $input_min $ports
+    unset_input_delay -clock clk -max $ports
+    set_input_delay -clock clk_unit -max $max_delay -add_delay $ports
   } else {
     unset_output_delay -clock clk -max $ports
     set_output_delay -clock clk_unit -max $max_delay -add_delay $ports
