@@ -502,8 +502,7 @@ module mbf_dbuf_chan
   for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_check
     // The base never passes a pointer, so it never decreases
     a_base_below_ptr :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_shift_enable |-> !distance[b][PTR_W-1]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_shift_enable |-> base_r <= i_ptr[b]);
 
     a_needed_in_window :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

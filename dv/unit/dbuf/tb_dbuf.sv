@@ -20,6 +20,10 @@ module tb_dbuf;
   localparam int SAFE_MARGIN = 8;
   localparam int EVENT_DELAY = 4;
 
+  // Distances of the high pairs, from half the pointer range to near its top
+  localparam int HIGH_FROM = 2 ** (PTR_W - 1);
+  localparam int HIGH_SPAN = 2 ** PTR_W - 1 - HIGH_FROM - 256;
+
   localparam int KIND_BEAM = 0;
   localparam int KIND_TAP = 1;
   localparam int KIND_TOKEN = 2;
@@ -228,6 +232,8 @@ module tb_dbuf;
     int                                         far_channel;
     int                                         low_channel;
     int                                         low_depth;
+    bit                                         high_pairs;
+    bit                                         high_needed;
     bit                                         expect_overrun;
     logic [GAP_COUNT_W-1:0]                     gaps;
     logic [NUM_TAP_CHANNELS-1:0][CHANNEL_W-1:0] taps;
@@ -259,6 +265,8 @@ module tb_dbuf;
     line.far_channel    = -1;
     line.low_channel    = -1;
     line.low_depth      = 0;
+    line.high_pairs     = 1'b0;
+    line.high_needed    = 1'b0;
     line.expect_overrun = 1'b0;
     line.gaps           = gap_count;
     line.seed           = int'($urandom);
@@ -292,6 +300,23 @@ module tb_dbuf;
     end
   endfunction
 
+  // Beam of channel c that starts at the channel's lowest pointer
+  function automatic int zero_beam_of(line_t line, int c);
+    return int'(mix(line.seed, 1000 + c) % NUM_BEAMS);
+  endfunction
+
+  // Beam of channel c that lies half the pointer range or more above the base
+  function automatic int high_beam_of(line_t line, int c);
+    return (zero_beam_of(line, c) + 1 + int'(mix(line.seed, 4000 + c) % (NUM_BEAMS - 1)))
+         % NUM_BEAMS;
+  endfunction
+
+  // The last channel's high pair sits at the top of the pointer range
+  function automatic ptr_t high_pointer(int low, int c);
+    if (c == NUM_CHANNELS - 1) return '1;
+    return ptr_t'(low + HIGH_FROM + (HIGH_SPAN * c) / (NUM_CHANNELS - 2));
+  endfunction
+
   // Initial pointers of a line, a function of its description only
   function automatic void start_pointers(input line_t line,
                                          output ptr_t [NUM_CHANNELS-1:0][NUM_BEAMS-1:0] start);
@@ -302,7 +327,7 @@ module tb_dbuf;
       int zero_beam;
       channel_start = line.start + int'(mix(seed, c) % 48)
                     - ((c == line.low_channel) ? line.low_depth : 0);
-      zero_beam     = int'(mix(seed, 1000 + c) % NUM_BEAMS);
+      zero_beam     = zero_beam_of(line, c);
       for (int b = 0; b < NUM_BEAMS; b++) begin
         int offset;
         offset = (b == zero_beam) ? 0 : int'(mix(seed, 2000 + c * 4 + b) % (line.spread + 1));
@@ -310,6 +335,8 @@ module tb_dbuf;
           start[c][b] = ptr_t'(line.start + ((b == 0) ? 0 : offset % 9));
         end else if (line.kind == KIND_TOKEN) begin
           start[c][b] = ptr_t'(mix(seed, 3000 + c * 4 + b));
+        end else if (line.high_pairs && (b == high_beam_of(line, c))) begin
+          start[c][b] = high_pointer(channel_start, c);
         end else if (c == line.far_channel) begin
           start[c][b] = ptr_t'(line.start + 600 + offset);
         end else if ((c == line.drift_channel) && (b == line.drift_beam) && (line.drift_start > 0))
@@ -417,6 +444,9 @@ module tb_dbuf;
         end
         if ((c == line.drift_channel) && (b == line.drift_beam)) begin
           source_active[c][b] = line.drift_needed;
+        end
+        if (line.high_pairs && (line.kind == KIND_BEAM) && (b == high_beam_of(line, c))) begin
+          source_active[c][b] = line.high_needed;
         end
       end
     end
@@ -628,6 +658,10 @@ module tb_dbuf;
   int           tap_beats;
   int           resets;
   timestamp_t   reset_floor;
+  int           high_reads;
+  int           high_bottom;
+  int           high_top;
+  int           high_lines       [2];
 
   initial begin
     line_cause       = DROP_NONE;
@@ -642,6 +676,10 @@ module tb_dbuf;
     tap_beats        = 0;
     resets           = 0;
     reset_floor      = '0;
+    high_reads       = 0;
+    high_bottom      = 2 ** PTR_W;
+    high_top         = 0;
+    high_lines       = '{default: 0};
   end
 
   // The load state and flags of the entry that each pair reads are taken from
@@ -792,6 +830,11 @@ module tb_dbuf;
         index   = int'(ptr[c][b]) - int'(low);
         need    = needed(c, b);
         clamped = (index > WINDOW_SAMPLES - 1);
+        if (index >= HIGH_FROM) begin
+          high_reads++;
+          if (index < high_bottom) high_bottom = index;
+          if (index > high_top) high_top = index;
+        end
         if (clamped) begin
           if (need) window_beat = 1'b1;
           index = WINDOW_SAMPLES - 1;
@@ -810,7 +853,8 @@ module tb_dbuf;
         end
         expect_known[c][b] <= known;
 
-        if (need && (sample_index >= adc_count)) begin
+        // A clamped pair does not hold the front
+        if (need && !clamped && (sample_index >= adc_count)) begin
           fail($sformatf(
                "tag %0d channel %0d beam %0d advanced before sample %0d arrived",
                current.tag,
@@ -870,6 +914,13 @@ module tb_dbuf;
       end
       if (current.expect_overrun && (line_cause != DROP_OVERRUN)) begin
         fail($sformatf("tag %0d: overrun line was not late enough", current.tag));
+      end
+      if (current.high_pairs) begin
+        high_lines[current.high_needed]++;
+        if (line_cause != (current.high_needed ? DROP_WINDOW : DROP_NONE)) begin
+          fail($sformatf("tag %0d: line with high pairs modelled as %s", current.tag,
+                         line_cause.name()));
+        end
       end
       case (line_cause)
         DROP_WINDOW:  window_drops++;
@@ -1125,6 +1176,34 @@ module tb_dbuf;
     end
   endtask
 
+  // Every channel has one pair from half the pointer range up to its top above
+  // the base. Needed, it drops the line with WINDOW, otherwise the line is kept.
+  // The bases come from the preload and from the start beat.
+  task automatic run_high_pair();
+    line_t line;
+    high_reads  = 0;
+    high_bottom = 2 ** PTR_W;
+    high_top    = 0;
+    high_lines  = '{default: 0};
+    for (int n = 0; n < 6; n++) begin
+      line             = new_line(KIND_BEAM);
+      line.length      = 64;
+      line.start       = (n < 2) ? 0 : line.start;
+      line.spread      = 8;
+      line.high_pairs  = 1'b1;
+      line.high_needed = !n[0];
+      line.next_mode   = (n / 2) % 3;
+      line_queue.push_back(line);
+    end
+    wait_idle();
+    $display("HIGH reads %0d, distances %0d to %0d, lines %0d needed %0d not needed", high_reads,
+             high_bottom, high_top, high_lines[1], high_lines[0]);
+    if ((high_bottom != HIGH_FROM) || (high_top < HIGH_FROM + HIGH_SPAN) || (high_lines[0] == 0)
+        || (high_lines[1] == 0)) begin
+      fail("the high pairs were not reached");
+    end
+  endtask
+
   task automatic run_adc();
     line_t line;
     for (int n = 0; n < 6; n++) begin
@@ -1252,6 +1331,7 @@ module tb_dbuf;
     if (scenario == "all" || scenario == "reset") run_reset();
     if (scenario == "all" || scenario == "clamp") run_clamp();
     if (scenario == "all" || scenario == "clamp_flags") run_clamp_flags();
+    if (scenario == "all" || scenario == "high_pair") run_high_pair();
 
     repeat (20) @(posedge clk);
     if (event_queue.size() != 0) begin
