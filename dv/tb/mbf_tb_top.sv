@@ -673,6 +673,7 @@ module mbf_tb_top
   `include "mbf_test_switch.svh"
   `include "mbf_test_reset_edge.svh"
   `include "mbf_test_restart.svh"
+  `include "mbf_test_window.svh"
 
   // --------------------------------------------------------------------------
   // Test selection
@@ -680,7 +681,7 @@ module mbf_tb_top
   // Every group of tests waits in its own process. Verilator copies each task
   // into every process that calls it, so one dispatching process grew into a
   // single C++ function too large to compile.
-  localparam int NUM_GROUPS = 20;
+  localparam int NUM_GROUPS = 21;
 
   bit started = 1'b0;
   int declined = 0;
@@ -911,6 +912,13 @@ module mbf_tb_top
     bit found;
     wait (started);
     run_restart_test(test_name, found);
+    conclude(found);
+  end
+
+  initial begin
+    bit found;
+    wait (started);
+    run_window_test(test_name, found);
     conclude(found);
   end
 
