@@ -199,14 +199,17 @@ if {$apod_front || $dbuf_front} {
 # a register at the slow corner, in ns, at the channel count of
 # pnr/units.mk. Each was measured by make pnr UNIT=<unit> with no latency
 # for the unit, because the clock tree step builds toward a later latency
-# than its own: mbf_regs on commit 3f7c967, before clk_unit, and the others
-# on commit 0bff332 with their figures set to 0.
+# than its own: mbf_regs on commit 3f7c967, before clk_unit, mbf_delay and
+# mbf_apod on commit 5f644a3, and the others on commit 0bff332, each with its
+# figure set to 0.
 set unit_tree_latency {
   mbf_regs   2.040
   mbf_seq    0.628
   mbf_lctx   0.792
   mbf_dbuf   1.468
   mbf_rot    1.105
+  mbf_delay  1.293
+  mbf_apod   1.630
 }
 
 # Layout only. Synthesis counts clk_unit from the edge at the registers as it
