@@ -350,9 +350,13 @@ module mbf_apod_recip
   a_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> run_valid_r);
 
-  // The next take can come 15 cycles after i_take, on the first zone of a line
+  // The next take can come 15 cycles after i_take, on the first zone of a line.
+  // Reset at edge A + 1 ends the step of a take seen in the cycle that starts
+  // at edge A. The disable condition misses that take after a reset of one
+  // edge, so the sampled reset register leaves it out.
   a_run_cycles :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> ##[1:RUN_CYCLES] run_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_take |-> ##[1:RUN_CYCLES] run_valid_r);
 
   a_run_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

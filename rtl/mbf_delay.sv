@@ -822,9 +822,12 @@ module mbf_delay
   ))))
   else $error("mbf_delay: F0 differs from the front announced a cycle ahead");
 
+  // Reset clears a held F0 at edge A + 1 without an advance. After a reset of
+  // one edge the disable condition no longer covers that edge, so the sampled
+  // reset register leaves out the hold seen in the cycle that starts at edge A.
   a_front_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_front_valid && !i_advance
+                   i_rst_n && o_front_valid && !i_advance
                    |=> o_front_valid && $stable(
       o_front_marker
   ) && $stable(

@@ -77,9 +77,12 @@ module mbf_seq_queue
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  // Reset clears a waiting head at edge A + 1. After a reset of one edge the
+  // disable condition no longer covers that edge, so the sampled reset
+  // register leaves out the wait seen in the cycle that starts at edge A.
   property p_req_stable;
     @(posedge i_clk) disable iff (!i_rst_n)
-    (o_req_valid && !i_req_ready) |=> (o_req_valid && $stable(
+    (i_rst_n && o_req_valid && !i_req_ready) |=> (o_req_valid && $stable(
         o_req
     ));
   endproperty
