@@ -368,10 +368,13 @@ module mbf_cic
       decim_r[LAST-1]
   ) - 5'd1));
 
-  // The normalized value fits OUT_W for every decimation
+  // The normalized value fits OUT_W for every decimation. Its registers have
+  // no reset and can load on a strobe in the cycle that starts at edge A. The
+  // check at edge A + 2 still sees that strobe after a reset of one edge, so
+  // the sampled reset register must be high beside it.
   a_norm_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      strobe_r[LAST]
+      i_rst_n && strobe_r[LAST]
   ) |-> (normalized == STATE_W'(o_value)));
 `endif
 

@@ -118,8 +118,11 @@ module mbf_tap_delay
     end
   end
 
+  // A beat offered in the cycle that starts at edge A is cleared by the reset
+  // at the next edge. After a reset of one edge the disable condition no
+  // longer covers edge A + 1, so the sampled reset register leaves it out.
   a_valid_delay :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_valid |-> ##LATENCY o_valid);
 `endif
 
 endmodule
