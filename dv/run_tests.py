@@ -45,11 +45,14 @@ def parse_list(path):
             plusargs = [w for w in rest if w.startswith("+")]
             params = [w for w in rest if w.startswith("-G")]
             duts = [m for w in rest if w.startswith("dut=") for m in w[4:].split(",") if m]
+            seeds = [w[5:] for w in rest if w.startswith("seed=")]
+            if len(seeds) > 1 or (seeds and not seeds[0].isdigit()):
+                sys.exit(f"{path}:{number}: expected at most one seed=N")
             if not duts and top == TOP_TESTBENCH:
                 duts = [TOP_DUT]
             tests.append(dict(name=name, runs=runs.split(","), filelist=filelist,
                               top=top, plusargs=plusargs, params=params, known=known,
-                              duts=duts))
+                              duts=duts, seed=int(seeds[0]) if seeds else None))
     return tests
 
 
@@ -90,6 +93,11 @@ def list_files(filelist):
     return files
 
 
+def row_seed(test, args):
+    """The seed that the row names, or the run's seed."""
+    return args.seed if test["seed"] is None else test["seed"]
+
+
 def random_options(test, args):
     """Options that start the design under test from random state, or an error text.
 
@@ -107,7 +115,7 @@ def random_options(test, args):
     missing = [m for m in test["duts"] if m not in declared]
     if missing:
         return None, f"FAIL design under test {' '.join(missing)} not in {test['filelist']}\n"
-    options = shlex.split(args.random_seed.format(seed=args.seed))
+    options = shlex.split(args.random_seed.format(seed=row_seed(test, args)))
     for module in test["duts"]:
         options += shlex.split(args.random_module.format(module=module))
     return options, None
@@ -122,8 +130,8 @@ def run_sim(test, args, build):
             handle.write(error)
         return False, 0.0, log
     cmd = shlex.split(args.sim) + ["-f", test["filelist"], "--top", test["top"],
-                                    "--seed", str(args.seed)] + options + test["params"] + \
-        test["plusargs"]
+                                    "--seed", str(row_seed(test, args))] + options + \
+        test["params"] + test["plusargs"]
     rc, out, secs = run(cmd, log, args.timeout)
     return judge(rc, out), secs, log
 
@@ -181,7 +189,7 @@ def run_verilator(test, args, build):
         return False, 0.0, log
     # Verilator draws one value for every word of an array, so the memory
     # models fill their words themselves on +RANDOM_RAM.
-    cmd = [os.path.join(mdir, "sim"), f"+verilator+seed+{args.seed}"] + test["plusargs"]
+    cmd = [os.path.join(mdir, "sim"), f"+verilator+seed+{row_seed(test, args)}"] + test["plusargs"]
     if not args.from_x:
         cmd += ["+verilator+rand+reset+2", "+RANDOM_RAM"]
     if args.coverage:
