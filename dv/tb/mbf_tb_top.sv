@@ -631,11 +631,16 @@ module mbf_tb_top
   // Reset-time checks
   // --------------------------------------------------------------------------
   // The DUT's reset register holds its power-up value until the first edge
-  // loads the port, so the DUT's own assertions start after that edge
+  // loads the port, so the DUT's own assertions start after that edge. A test
+  // that sets dut_assert_edge before the first edge starts them in the cycle
+  // that begins at that edge instead.
+  int dut_assert_edge = 1;
+
   initial begin
     $assertoff(0, u_dut);
     @(posedge clk);
     @(negedge clk);
+    while (cycle < dut_assert_edge) @(negedge clk);
     $asserton(0, u_dut);
   end
 

@@ -1,5 +1,5 @@
 // ============================================================================
-// mbf_test_reset_edge.svh : transfers cut by the first reset edge
+// mbf_test_reset_edge.svh : one-edge resets and transfers cut by reset
 // ============================================================================
 
 localparam int EDGE_WAIT_LIMIT = 2000;
@@ -319,13 +319,84 @@ task automatic test_reset_edge_axi();
 endtask
 
 // ----------------------------------------------------------------------------
+// One-edge reset at power-up, then idle
+// ----------------------------------------------------------------------------
+localparam int IDLE_CYCLES = 300;
+
+// Outputs that break the idle rule in the cycle under way, read at the
+// falling edge. BREADY is high from edge B + 1 on.
+function automatic string idle_loud_outputs();
+  string loud = "";
+  if (pready !== 1'b0) loud = {loud, " PREADY"};
+  if (pslverr !== 1'b0) loud = {loud, " PSLVERR"};
+  if (prdata !== '0) loud = {loud, " PRDATA"};
+  if (awvalid !== 1'b0) loud = {loud, " AWVALID"};
+  if (wvalid !== 1'b0) loud = {loud, " WVALID"};
+  if (bready !== 1'b1) loud = {loud, " BREADY low"};
+  if (irq !== 1'b0) loud = {loud, " IRQ"};
+  return loud;
+endfunction
+
+// The block starts from its random power-up state with the port sampled low
+// at the first edge alone (edge A), so B = A + 1. The DUT's assertions start
+// in the cycle that begins at edge B. The ADC stays silent, and nothing is
+// driven until the register reads after the idle cycles.
+task automatic test_reset_one_edge_idle();
+  reg_spec_t        specs[$];
+  logic      [31:0] value;
+  string            faults[$];
+
+  if (cycle != 0 || rst_n !== 1'b0) test_fail("reset not low at the first edge");
+  dut_assert_edge = 2;
+  u_adc.running = 1'b0;
+
+  // Edge A samples the power-up low, edge B samples high
+  @(posedge clk);
+  rst_n <= 1'b1;
+
+  for (int edge_offset = 0; edge_offset < 2 + IDLE_CYCLES; edge_offset++) begin
+    string loud;
+    @(negedge clk);
+    if (edge_offset < 2) loud = edge_loud_outputs();
+    else loud = idle_loud_outputs();
+    if (loud != "") begin
+      faults.push_back($sformatf("%s in the cycle that starts at edge A + %0d", loud, edge_offset));
+    end
+    if (psel !== 1'b0 || adc_valid !== 1'b0 || tx_trigger !== 1'b0 || rst_n !== 1'b1) begin
+      test_fail($sformatf("stimulus driven in the cycle that starts at edge A + %0d",
+                          edge_offset));
+    end
+  end
+  foreach (faults[i]) $display("QUIET FAULT%s", faults[i]);
+  if (faults.size() != 0) begin
+    test_fail($sformatf("%0d idle cycles broke the output rules, first:%s", faults.size(),
+                        faults[0]));
+  end
+
+  // First accesses since power-up
+  if (u_apb.transfer_count != 0) test_fail("APB transfer before the register reads");
+  get_reg_table(specs, features_value(HAS_COMPOUND, HAS_TAP, HAS_WAVE_TX));
+  foreach (specs[r]) begin
+    logic [31:0] mask = specs[r].check_mask;
+
+    // No ADC sample has been presented since reset, so the counter reads 0
+    if (specs[r].addr == REG_SAMPLE_COUNT) mask = '1;
+    read_reg(specs[r].addr, value);
+    expect_value(specs[r].name, value, specs[r].reset_value, mask);
+    check_wait_states({specs[r].name, " read"}, 1);
+  end
+  $display("%0d idle cycles after edge B, %0d registers read", IDLE_CYCLES, specs.size());
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
 task automatic run_reset_edge_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "reset_edge_apb": test_reset_edge_apb();
-    "reset_edge_axi": test_reset_edge_axi();
-    default:          found = 1'b0;
+    "reset_edge_apb":      test_reset_edge_apb();
+    "reset_edge_axi":      test_reset_edge_axi();
+    "reset_one_edge_idle": test_reset_one_edge_idle();
+    default:               found = 1'b0;
   endcase
 endtask
