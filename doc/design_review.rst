@@ -614,3 +614,55 @@ tests that now cover it.
        changed, and the checks are unchanged in normal operation.
      - ``top_reset_edge_apb_1``, ``top_reset_edge_axi_1``,
        ``min_reset_edge_apb_1``, ``min_reset_edge_axi_1``
+   * - B-36
+     - A reset sampled low at one edge after power-up from random state, then
+       300 idle cycles. The CIC's range check fires at the second edge after
+       the reset edge in some start states, because its ``$past`` strobe
+       comes from the cycle before reset acted and the compared registers,
+       which reset does not clear, loaded on that strobe. The same kind of
+       attempt at the first edge after a one-edge reset makes the tap delay's
+       valid check, the delay engine's F0 hold check, the sequencer queue's
+       request check and the reciprocal's run check fire in mid-traffic.
+     - Low
+     - Each of these checks also requires the unit's reset to be high in
+       the cycle that starts its attempt. No logic changed, and the checks
+       are unchanged in normal operation.
+     - ``top_reset_one_edge_idle_1`` to ``_8``,
+       ``min_reset_one_edge_idle_1`` to ``_8``, ``top_reset_edge_apb_1``,
+       ``top_reset_edge_axi_1``, ``tap_delay``, ``seq``
+   * - B-37
+     - A plane-wave line whose two beams point up and down from the array,
+       so that every pair of one beam lies 32,768 or more samples above the
+       window base. The delay buffer's base check read the 16-bit distance
+       from the base as signed and fired in every channel, although the
+       window compare of the logic is unsigned and drops the line with
+       WINDOW as specified.
+     - Low
+     - The check compares the base with each pointer as unsigned values. No
+       other check or logic reads a pointer difference as signed where the
+       full range is legal.
+     - ``top_window_far_pair_32k``, ``top_window_far_pair_16k``, ``dbuf``
+       (scenario ``high_pair``)
+   * - B-38
+     - A unit whose output on ``clk_unit`` misses its budget while every path
+       on ``clk`` meets the clock. The layout sign-off read only the first
+       path group of the timer's report, so the ports between units were
+       never judged, and the unit passed.
+     - Serious
+     - The sign-off takes the least slack over the worst path of every path
+       group at each corner, and ``pnr/report.py`` fails a unit whose least
+       corner figure is not the timer's worst slack over the design.
+     - ``make pnr`` (``pnr/README.rst`` section 6)
+   * - B-39
+     - Hold of ``i_sample`` of ``mbf_rot`` at the fast corner. The input's
+       minimum delay was on ``clk_unit``, whose latency is the slow corner's
+       tree (1.105 ns), while the unit's tree at the fast corner reaches its
+       registers at about 0.5 ns, so the path got about 0.6 ns of hold
+       credit that no launch in the block gives. The inputs between units
+       of ``mbf_dbuf``, ``mbf_seq`` and ``mbf_lctx`` had the same credit.
+     - Serious
+     - Input minimum delays stay on the ideal edge of ``clk``, as output
+       minimum delays do. Hold between units in the assembled block is not
+       checked, because the block is not laid out whole (``README.rst``
+       section 6).
+     - ``make pnr`` (``pnr/README.rst`` section 6)
