@@ -624,12 +624,15 @@ tests that now cover it.
        valid check, the delay engine's F0 hold check, the sequencer queue's
        request check and the reciprocal's run check fire in mid-traffic.
      - Low
-     - Each of these checks also requires the unit's reset to be high in
-       the cycle that starts its attempt. No logic changed, and the checks
-       are unchanged in normal operation.
-     - ``top_reset_one_edge_idle_1`` to ``_8``,
-       ``min_reset_one_edge_idle_1`` to ``_8``, ``top_reset_edge_apb_1``,
-       ``top_reset_edge_axi_1``, ``tap_delay``, ``seq``
+     - The CIC's range check requires the unit's reset to be high in the
+       cycle of its ``$past`` strobe. The other four checks require it to be
+       high in the cycle that starts their attempt. No logic changed, and the
+       checks are unchanged in normal operation.
+     - ``top_reset_one_edge_idle_1`` to ``_8`` and
+       ``min_reset_one_edge_idle_1`` to ``_8`` (the CIC check),
+       ``top_reset_edge_apb_1``, ``top_reset_edge_axi_1``,
+       ``min_reset_edge_apb_1`` and ``min_reset_edge_axi_1`` (one-edge
+       resets in mid-traffic)
    * - B-37
      - A plane-wave line whose two beams point up and down from the array,
        so that every pair of one beam lies 32,768 or more samples above the

@@ -1291,8 +1291,8 @@ Bits        Field                  Content
 7.2.2 Descriptor states and write order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every line, also one dropped before its first word, produces two writes to its
-descriptor entry. The in-progress descriptor (state 1, new sequence number,
+Every line that reaches the DMA as a line, also one dropped before its first
+word, produces two writes to its descriptor entry. The in-progress descriptor (state 1, new sequence number,
 timestamp, index and the line's beam count, mode and member count, zero counts
 and flags) is written first, and no data burst of the line is issued before
 its write response has been received. The final descriptor (state 2 or 3, with

@@ -53,6 +53,32 @@ def read_text(path):
     return path.read_text()
 
 
+# Lines of a kept timing report of one corner and check
+PATH_GROUP_RE = re.compile(r"^Path Group: \S+")
+PATH_SLACK_RE = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)")
+
+
+def read_paths(path, corner, check, figures):
+    """Worst paths of one corner and check, as signoff.tcl keeps them: one path
+    a group, each with one slack line, the least of which is the figure."""
+    groups = 0
+    slacks = []
+    for line in read_text(path).splitlines():
+        if PATH_GROUP_RE.match(line):
+            groups += 1
+        match = PATH_SLACK_RE.match(line)
+        if match:
+            slacks.append(float(match[1]))
+    if groups == 0 or groups != len(slacks):
+        raise ReportError(f"{path}: {groups} path groups but {len(slacks)} slack lines")
+    if groups != figures[("groups", corner, check)]:
+        raise ReportError(f"{path}: {groups} path groups, the sign-off read "
+                          f"{figures[('groups', corner, check)]}")
+    if abs(min(slacks) - figures[("slack", corner, check)]) > SLACK_TOLERANCE:
+        raise ReportError(f"{path}: least slack {min(slacks):.3f} ns, the sign-off read "
+                          f"{figures[('slack', corner, check)]:.3f} ns")
+
+
 def read_signoff(path):
     figures = {}
     for number, line in enumerate(read_text(path).splitlines(), 1):
@@ -97,6 +123,12 @@ def read_signoff(path):
     missing += [f"latency {corner}" for corner in CORNERS if ("latency", corner) not in figures]
     if missing:
         raise ReportError(f"{path}: missing sections: {', '.join(missing)}")
+
+    # Each corner figure must be the least slack of its kept report, over
+    # every path group in it
+    for corner in CORNERS:
+        for check in CHECKS:
+            read_paths(path.parent / f"6_signoff_{check}_{corner}.rpt", corner, check, figures)
 
     # The least corner figure must be the timer's worst slack over every
     # group and corner, or a path group was not read

@@ -25,7 +25,6 @@ proc read_text {path} {
 # The timer prints the worst path of each path group in turn (clk, clk_unit
 # and any asynchronous group), so the slack of a corner is the least over
 # every path of its report. Each report is kept for the worst paths.
-set group_count 0
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     set paths_path $::env(REPORTS_DIR)/6_signoff_${check}_${corner}.rpt

@@ -24,7 +24,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 from jobserver import JobSlots  # noqa: E402
-from run_tests import FAIL_RE, PASS_RE, judge, parse_list  # noqa: E402
+from run_tests import FAIL_RE, PASS_RE, judge, parse_list, row_seed  # noqa: E402
 
 HERE = os.path.join(ROOT, "dv", "mutants")
 HEADER = ["id", "file", "line", "unit", "class", "operator", "test", "old", "new", "waiver"]
@@ -359,7 +359,7 @@ def run_mutant(row, test, args):
     if rc != 0:
         return NO_BUILD, "", time.time() - start, build_cpu, log
     cmd = (shlex.split(args.sim) + ["-f", filelist, "--top", test["top"],
-                                    "--seed", str(args.seed)] + test["params"] + test["plusargs"])
+                                    "--seed", str(row_seed(test, args))] + test["params"] + test["plusargs"])
     rc, out, timed_out, run_cpu = run(cmd, log, args.timeout, stop_at_failure=True)
     cpu = build_cpu + run_cpu
     if timed_out:
@@ -374,7 +374,7 @@ def run_baseline(test, args):
     open(log, "w").close()
     start = time.time()
     cmd = (shlex.split(args.sim) + ["-f", test["filelist"], "--top", test["top"],
-                                    "--seed", str(args.seed)] + test["params"] + test["plusargs"])
+                                    "--seed", str(row_seed(test, args))] + test["params"] + test["plusargs"])
     rc, out, timed_out, cpu = run(cmd, log, args.timeout)
     return not timed_out and judge(rc, out), time.time() - start, cpu
 
