@@ -18,5 +18,8 @@ PNR_CHANNELS_mbf_apod  = 16
 # a unit is proved in parts: each kept module once, from its own definition,
 # and the rest of the unit with the kept modules as black boxes whose pins
 # are compared. The lanes of mbf_rot hold the multipliers and CORDIC stages
-# on which the proof of the flat unit ran out of time.
+# on which the proof of the flat unit ran out of time, and the acceptance
+# unit of mbf_apod the piece products of its edge slopes and offsets. The
+# reciprocal is kept with it for its Newton products.
 PNR_KEEP_mbf_rot       = mbf_rot_lane
+PNR_KEEP_mbf_apod      = mbf_apod_accept mbf_apod_recip
