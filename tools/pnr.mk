@@ -25,7 +25,9 @@ PNR_EQUIV_LIB_LIST = $(subst $(pnr_space),$(pnr_comma)$(pnr_space),$(strip $(for
 # synthesized alone into synth/module, and the unit with the kept modules as
 # black boxes, so that the stages of each run lead to its own part of the
 # netlist. One run with the modules kept writes its stages flat, which the
-# proof of the unit with boxes cannot use.
+# proof of the unit with boxes cannot use. The layout's reader refuses
+# parameter values on an instance, so the boxes are written without them,
+# which box_defaults.py allows only where they are the module's defaults.
 PNR_SYNTH_RUN     = { $(SYNTH_RUN) top $(1) out $(2) defines MBF_NUM_CHANNELS=$(3)         \
                         stages $(2)/stages $(if $(4),boxes "$(4)")                         \
                         > $(2)/synth.log 2>&1 ||                                           \
@@ -33,7 +35,9 @@ PNR_SYNTH_RUN     = { $(SYNTH_RUN) top $(1) out $(2) defines MBF_NUM_CHANNELS=$(
 PNR_SYNTH         = rm -rf $(PNR_DIR)/$(1)/synth && mkdir -p $(PNR_DIR)/$(1)/synth &&      \
                     $(foreach module,$(3),mkdir -p $(PNR_DIR)/$(1)/synth/$(module) &&      \
                       $(call PNR_SYNTH_RUN,$(module),$(PNR_DIR)/$(1)/synth/$(module),$(2)) &&) \
-                    $(call PNR_SYNTH_RUN,$(1),$(PNR_DIR)/$(1)/synth,$(2),$(3))
+                    $(call PNR_SYNTH_RUN,$(1),$(PNR_DIR)/$(1)/synth,$(2),$(3))            \
+                    $(if $(3),&& $(PYTHON) pnr/box_defaults.py $(PNR_DIR)/$(1)/synth/$(1).v      \
+                      --keep $(3) --rtl rtl)
 
 # Netlists of the layout: the unit, then each kept module
 PNR_NETLISTS      = $(abspath $(PNR_DIR)/$(1)/synth/$(1).v                                 \
