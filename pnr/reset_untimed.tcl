@@ -20,7 +20,9 @@ proc reset_sources {} {
   return $sources
 }
 
-set reset_from [reset_sources]
-if {[llength $reset_from] > 0} {
-  set_false_path -from $reset_from
+# The flow sources each hook inside a procedure, so the sources are kept in
+# a global variable, where reset_timed.tcl finds them
+set ::reset_from [reset_sources]
+if {[llength $::reset_from] > 0} {
+  set_false_path -from $::reset_from
 }
