@@ -11,18 +11,34 @@ import sys
 CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold")
 
+# 64 MHz on the port clock and on the virtual clock of the budgets between
+# units
+CLOCKS = ("clk", "clk_unit")
+CLOCK_PERIOD_NS = 15.625
+
+# Ports without a minimum or maximum delay, register clock pins that no clock
+# reaches, endpoints without a check, and exceptions, clock groups, disabled
+# arcs or case values in the constraints at sign-off
+CONSTRAINT_COUNTS = (
+    "inputs_without_delay", "outputs_without_delay", "unclocked_pins",
+    "unconstrained_endpoints", "exceptions",
+)
+
 LINE_RULES = (
     (re.compile(r"^slack (\w+) (setup|hold) (-?\d+(?:\.\d+)?)$"), "slack"),
     (re.compile(r"^groups (\w+) (setup|hold) (\d+)$"), "groups"),
     (re.compile(r"^worst (setup|hold) (-?\d+(?:\.\d+)?)$"), "worst"),
     (re.compile(r"^(cells|macros|nets|unrouted|drc|router_drc_lines) (\d+)$"), "count"),
+    (re.compile(rf"^({'|'.join(CONSTRAINT_COUNTS)}) (\d+)$"), "count"),
+    (re.compile(r"^period (\w+) (\d+(?:\.\d+)?)$"), "period"),
     (re.compile(r"^(area|utilization) (\d+(?:\.\d+)?)$"), "figure"),
     (re.compile(r"^routed (yes|no)$"), "routed"),
     (re.compile(r"^latency (\w+) (-?\d+(?:\.\d+)?) (-?\d+(?:\.\d+)?)$"), "latency"),
 )
 
 REQUIRED = [
-    "cells", "macros", "area", "utilization", "nets", "unrouted", "routed", "router_drc_lines", "drc"
+    "cells", "macros", "area", "utilization", "nets", "unrouted", "routed", "router_drc_lines", "drc",
+    *CONSTRAINT_COUNTS,
 ]
 
 EQUIVALENCE = {
@@ -41,6 +57,7 @@ KEY_WIDTH = 24
 
 # Rounding of the timer's three decimals
 SLACK_TOLERANCE = 0.0015
+PERIOD_TOLERANCE = 0.0005
 
 
 class ReportError(Exception):
@@ -63,12 +80,14 @@ def read_paths(path, corner, check, figures):
     a group, each with one slack line, the least of which is the figure."""
     groups = 0
     slacks = []
+    violated = 0
     for line in read_text(path).splitlines():
         if PATH_GROUP_RE.match(line):
             groups += 1
         match = PATH_SLACK_RE.match(line)
         if match:
             slacks.append(float(match[1]))
+            violated += match[2] == "VIOLATED"
     if groups == 0 or groups != len(slacks):
         raise ReportError(f"{path}: {groups} path groups but {len(slacks)} slack lines")
     if groups != figures[("groups", corner, check)]:
@@ -77,6 +96,9 @@ def read_paths(path, corner, check, figures):
     if abs(min(slacks) - figures[("slack", corner, check)]) > SLACK_TOLERANCE:
         raise ReportError(f"{path}: least slack {min(slacks):.3f} ns, the sign-off read "
                           f"{figures[('slack', corner, check)]:.3f} ns")
+    # A slack under 0.0005 ns prints as -0.000, so the timer's own verdict
+    # is kept beside the figure
+    figures[("violated", corner, check)] = violated
 
 
 def read_signoff(path):
@@ -88,6 +110,7 @@ def read_signoff(path):
             match = pattern.match(line)
             if not match:
                 continue
+            size = len(figures)
             if kind == "slack":
                 figures[("slack", match[1], match[2])] = float(match[3])
             elif kind == "groups":
@@ -100,8 +123,12 @@ def read_signoff(path):
                 figures[match[1]] = float(match[2])
             elif kind == "latency":
                 figures[("latency", match[1])] = (float(match[2]), float(match[3]))
+            elif kind == "period":
+                figures[("period", match[1])] = float(match[2])
             else:
                 figures["routed"] = match[1]
+            if len(figures) == size:
+                raise ReportError(f"{path}:{number}: repeated line: {line}")
             break
         else:
             raise ReportError(f"{path}:{number}: unparsed line: {line}")
@@ -121,6 +148,7 @@ def read_signoff(path):
     ]
     missing += [f"worst {check}" for check in CHECKS if ("worst", check) not in figures]
     missing += [f"latency {corner}" for corner in CORNERS if ("latency", corner) not in figures]
+    missing += [f"period {clock}" for clock in CLOCKS if ("period", clock) not in figures]
     if missing:
         raise ReportError(f"{path}: missing sections: {', '.join(missing)}")
 
@@ -143,18 +171,20 @@ def read_signoff(path):
     return figures
 
 
-def read_equivalence(folder):
+def read_equivalence(folder, unit):
     path = folder / "exit_code"
     text = read_text(path).strip()
     if not re.fullmatch(r"\d+", text):
         raise ReportError(f"{path}: unparsed line: {text}")
     code = int(text)
-    return code, EQUIVALENCE.get(code, f"exit {code}"), read_parts(folder, code)
+    return code, EQUIVALENCE.get(code, f"exit {code}"), read_parts(folder, unit, code)
 
 
-def read_parts(folder, code):
+def read_parts(folder, unit, code):
     """Result of each part of a unit proved in parts, which must agree with the
-    code of the unit: the first part that did not pass sets it."""
+    code of the unit: the first part that did not pass sets it. The unit's own
+    part, with the kept modules as boxes, and at least one module must be
+    there, each once."""
     path = folder / "jobs.txt"
     if not path.exists():
         return []
@@ -163,9 +193,12 @@ def read_parts(folder, code):
         match = re.fullmatch(r"(\w+) (\d+)", line.strip())
         if not match:
             raise ReportError(f"{path}:{number}: unparsed line: {line}")
+        if match[1] in (name for name, _ in parts):
+            raise ReportError(f"{path}:{number}: repeated line: {line}")
         parts.append((match[1], int(match[2])))
-    if not parts:
-        raise ReportError(f"{path}: missing sections: parts")
+    names = [name for name, _ in parts]
+    if unit not in names or len(names) < 2:
+        raise ReportError(f"{path}: missing sections: {unit} and its kept modules")
     first = next((part_code for _, part_code in parts if part_code != 0), 0)
     if first != code:
         raise ReportError(f"{path}: the parts give exit {first}, the unit exit {code}")
@@ -200,7 +233,7 @@ def read_run(unit_dir):
         match = re.fullmatch(r"(wall_s|peak_kb) (\d+(?:\.\d+)?)", line.strip())
         if match:
             run[match[1]] = float(match[2])
-        elif not line.startswith("Command exited with non-zero status"):
+        elif not line.startswith(("Command exited with non-zero status", "Command terminated by signal")):
             raise ReportError(f"{usage_path}:{number}: unparsed line: {line}")
     for name in ("wall_s", "peak_kb"):
         if name not in run:
@@ -227,7 +260,7 @@ def summarize(unit_dir, steps_status):
         if steps_status != 0:
             raise ReportError(f"synthesis, layout or equivalence stopped with exit {steps_status}")
         signoff = read_signoff(unit_dir / "reports" / "ihp-sg13g2" / unit / "base" / "6_signoff.rpt")
-        equiv_code, equiv_text, equiv_parts = read_equivalence(unit_dir / "equiv")
+        equiv_code, equiv_text, equiv_parts = read_equivalence(unit_dir / "equiv", unit)
     except ReportError as error:
         print(f"{unit}: {error}", file=sys.stderr)
         lines.append(f"{key('result')} fail")
@@ -242,11 +275,19 @@ def summarize(unit_dir, steps_status):
         for check in CHECKS:
             slack = signoff[("slack", corner, check)]
             lines.append(f"{key(f'{check} slack {corner} ns')} {slack:.3f}")
-            if slack < 0:
+            if slack < 0 or signoff[("violated", corner, check)]:
                 misses.append(f"negative {check} slack at the {corner} corner ({slack:.3f} ns)")
     for corner in CORNERS:
         early, late = signoff[("latency", corner)]
         lines.append(f"{key(f'clock latency {corner} ns')} {early:.3f} to {late:.3f}")
+    periods = {name[1]: value for name, value in signoff.items()
+               if isinstance(name, tuple) and name[0] == "period"}
+    lines += [f"{key(f'period {clock} ns')} {period:.3f}" for clock, period in periods.items()]
+    lines.append(f"{key('ports without delay')} {signoff['inputs_without_delay']} inputs, "
+                 f"{signoff['outputs_without_delay']} outputs")
+    lines.append(f"{key('unclocked pins')} {signoff['unclocked_pins']}")
+    lines.append(f"{key('unconstrained endpoints')} {signoff['unconstrained_endpoints']}")
+    lines.append(f"{key('exceptions')} {signoff['exceptions']}")
     lines.append(f"{key('nets')} {signoff['nets']} ({signoff['unrouted']} unrouted)")
     lines.append(f"{key('drc')} {signoff['drc']}")
     lines.append(f"{key('equivalence')} {equiv_text}")
@@ -260,6 +301,18 @@ def summarize(unit_dir, steps_status):
         misses.append("the router's last pass left DRC violations")
     if equiv_code != 0:
         misses.append(f"equivalence: {equiv_text}")
+    for clock, period in periods.items():
+        if abs(period - CLOCK_PERIOD_NS) > PERIOD_TOLERANCE:
+            misses.append(f"{clock} has a period of {period:.3f} ns, not {CLOCK_PERIOD_NS:.3f} ns")
+    if signoff["inputs_without_delay"] or signoff["outputs_without_delay"]:
+        misses.append(f"{signoff['inputs_without_delay']} inputs and {signoff['outputs_without_delay']} "
+                      f"outputs lack a minimum or maximum delay")
+    if signoff["unclocked_pins"]:
+        misses.append(f"{signoff['unclocked_pins']} register clock pins unclocked")
+    if signoff["unconstrained_endpoints"]:
+        misses.append(f"{signoff['unconstrained_endpoints']} endpoints unconstrained")
+    if signoff["exceptions"]:
+        misses.append(f"{signoff['exceptions']} timing exceptions in the constraints")
 
     lines.append(f"{key('result')} {'pass' if not misses else 'fail'}")
     lines += [f"{key('miss')} {miss}" for miss in misses]

@@ -9,6 +9,8 @@ set signoff_path  $::env(REPORTS_DIR)/6_signoff.rpt
 set scratch_path  $::env(REPORTS_DIR)/6_signoff_paths.rpt
 set drc_path      $::env(REPORTS_DIR)/6_signoff_drc.rpt
 set area_path     $::env(REPORTS_DIR)/6_signoff_area.rpt
+set sdc_path      $::env(REPORTS_DIR)/6_signoff.sdc
+set endpoint_path $::env(REPORTS_DIR)/6_signoff_unconstrained.rpt
 
 set signoff [open $signoff_path w]
 
@@ -77,6 +79,138 @@ foreach corner $::env(CORNERS) {
   puts $signoff "latency $corner $latency"
 }
 file delete $scratch_path
+
+# ----------------------------------------------------------------------------
+# Constraints
+# ----------------------------------------------------------------------------
+foreach clock [all_clocks] {
+  puts $signoff "period [get_property $clock name] [format %.3f [get_property $clock period]]"
+}
+
+# The constraints are read back as the timer holds them, from its own SDC
+# writer, in an interpreter where only port delays and exceptions are
+# recorded. A port has a minimum or maximum delay only where one is set on
+# both edges against a clock.
+write_sdc $sdc_path
+set reader [interp create]
+$reader eval {
+  set delays     [dict create]
+  set exceptions 0
+
+  proc unknown {args} {
+    return {}
+  }
+
+  proc get_ports {args} {
+    return [lindex $args end]
+  }
+
+  proc get_clocks {args} {
+    return [lindex $args end]
+  }
+
+  proc record_delay {direction words} {
+    global delays
+    set sides  {}
+    set edges  {}
+    set clock  {}
+    set values {}
+    for {set i 0} {$i < [llength $words]} {incr i} {
+      set word [lindex $words $i]
+      switch -- $word {
+        -min - -max   { lappend sides [string range $word 1 end] }
+        -rise - -fall { lappend edges [string range $word 1 end] }
+        -clock        { set clock [lindex $words [incr i]] }
+        -reference_pin { incr i }
+        default {
+          if {[string is double -strict $word] || ![string match -* $word]} {
+            lappend values $word
+          }
+        }
+      }
+    }
+    if {$clock eq "" || [llength $values] != 2} {
+      return
+    }
+    if {$sides eq ""} {
+      set sides {min max}
+    }
+    if {$edges eq ""} {
+      set edges {rise fall}
+    }
+    foreach port [lindex $values 1] {
+      foreach side $sides {
+        foreach edge $edges {
+          dict set delays $direction $port "$side $edge" 1
+        }
+      }
+    }
+  }
+
+  proc set_input_delay {args} {
+    record_delay input $args
+  }
+
+  proc set_output_delay {args} {
+    record_delay output $args
+  }
+
+  foreach command {set_false_path set_multicycle_path set_max_delay set_min_delay
+                   set_clock_groups set_disable_timing set_case_analysis} {
+    proc $command {args} {
+      incr ::exceptions
+    }
+  }
+}
+
+if {[catch {$reader eval [list source $sdc_path]} message]} {
+  puts "signoff.tcl: the written constraints could not be read: $message"
+} else {
+  set delays [$reader eval {set delays}]
+  foreach {direction ports} [list input [all_inputs -no_clocks] output [all_outputs]] {
+    set missing 0
+    foreach port $ports {
+      set name [get_full_name $port]
+      foreach key {{min rise} {min fall} {max rise} {max fall}} {
+        if {![dict exists $delays $direction $name $key]} {
+          incr missing
+          break
+        }
+      }
+    }
+    puts $signoff "${direction}s_without_delay $missing"
+  }
+  puts $signoff "exceptions [$reader eval {set exceptions}]"
+}
+interp delete $reader
+
+# Clock pins of registers that no clock reaches
+set clock_pins   [llength [all_registers -clock_pins]]
+set clocked_pins [llength [all_registers -clock [all_clocks] -clock_pins]]
+puts $signoff "unclocked_pins [expr {$clock_pins - $clocked_pins}]"
+
+# The timer lists every unconstrained endpoint under one warning and returns
+# 1 only when it found none, so an empty report must come with that 1
+set clean [check_setup -verbose -unconstrained_endpoints > $endpoint_path]
+set warned none
+set listed 0
+set parsed 1
+foreach line [split [read_text $endpoint_path] "\n"] {
+  if {[regexp {^Warning: There (?:is|are) ([0-9]+) unconstrained endpoints?\.$} $line -> count]} {
+    set warned $count
+  } elseif {[regexp {^\s+\S} $line]} {
+    incr listed
+  } elseif {[string trim $line] ne ""} {
+    set parsed 0
+  }
+}
+set endpoints none
+if {$parsed && $warned eq "none" && $listed == 0 && $clean == 1} {
+  set endpoints 0
+} elseif {$parsed && $warned ne "none" && $warned == $listed && $clean == 0} {
+  set endpoints $warned
+}
+puts $signoff "unconstrained_endpoints $endpoints"
 
 # ----------------------------------------------------------------------------
 # Cells and area
