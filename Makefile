@@ -292,15 +292,21 @@ PNR_REPORT = $(PYTHON) pnr/report.py
 
 # Without UNIT every unit of units.mk is laid out, PNR_JOBS at a time, each
 # with PNR_CORES cores. Every unit runs to its end, and the target fails at
-# the end when any unit missed.
+# the end when any unit missed. The errors of the inner make are ignored so
+# that every unit runs, so a unit without a passing summary of this run
+# counts as failed too.
 PNR_JOBS ?= 1
 
 ifdef UNIT
 pnr: pnr-unit
 else
 pnr:
-	@rm -f $(PNR_DIR)/failed && mkdir -p $(PNR_DIR)
+	@rm -f $(PNR_DIR)/failed $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/summary.txt) && mkdir -p $(PNR_DIR)
 	-@$(MAKE) --no-print-directory -j$(PNR_JOBS) $(addprefix pnr-each-,$(PNR_UNITS))
+	@for unit in $(PNR_UNITS); do                                                 \
+	  grep -Eqx 'result +pass' $(PNR_DIR)/$$unit/summary.txt 2>/dev/null ||       \
+	    grep -qx $$unit $(PNR_DIR)/failed 2>/dev/null || echo $$unit >> $(PNR_DIR)/failed; \
+	done
 	@test ! -s $(PNR_DIR)/failed || { echo "pnr failed:" $$(cat $(PNR_DIR)/failed); exit 1; }
 endif
 
