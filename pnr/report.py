@@ -293,8 +293,10 @@ def summarize(unit_dir, steps_status):
     lines.append(f"{key('equivalence')} {equiv_text}")
     lines += [f"{key('equivalence part')} {name} {text}" for name, text in equiv_parts]
 
-    if signoff["unrouted"] != 0 or signoff["routed"] != "yes":
+    if signoff["unrouted"] != 0:
         misses.append(f"{signoff['unrouted']} nets unrouted")
+    if signoff["routed"] != "yes":
+        misses.append("the router does not find the design routed")
     if signoff["drc"] != 0:
         misses.append(f"{signoff['drc']} DRC violations")
     if signoff["router_drc_lines"] != 0:
