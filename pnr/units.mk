@@ -20,6 +20,8 @@ PNR_CHANNELS_mbf_apod  = 16
 # are compared. The lanes of mbf_rot hold the multipliers and CORDIC stages
 # on which the proof of the flat unit ran out of time, and the acceptance
 # unit of mbf_apod the piece products of its edge slopes and offsets. The
-# reciprocal is kept with it for its Newton products.
+# reciprocal is kept with it for its Newton products. The FIR of mbf_bfilt
+# holds the unit's 128 multipliers and their adder tree.
 PNR_KEEP_mbf_rot       = mbf_rot_lane
 PNR_KEEP_mbf_apod      = mbf_apod_accept mbf_apod_recip
+PNR_KEEP_mbf_bfilt     = mbf_fir
