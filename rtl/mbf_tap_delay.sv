@@ -5,7 +5,7 @@
 module mbf_tap_delay
   import mbf_pkg::*;
 #(
-    parameter int LATENCY = 32
+    parameter int LATENCY = ROT_LATENCY + SUM_LATENCY + BFILT_LATENCY + COMP_LATENCY
 ) (
     input  logic                                i_clk,
     input  logic                                i_rst_n,
