@@ -4,9 +4,9 @@
 
 # Small units first. The per-lane units are laid out at a reduced channel
 # count that keeps each lane whole; the others at the full 64 channels.
-PNR_UNITS              = mbf_rot_lane mbf_seq mbf_lctx mbf_comp mbf_dma mbf_sum \
-                         mbf_regs mbf_dbuf mbf_rot mbf_cond mbf_delay mbf_apod  \
-                         mbf_bfilt
+PNR_UNITS              = mbf_reset mbf_tap_delay mbf_rot_lane mbf_seq mbf_lctx   \
+                         mbf_comp mbf_dma mbf_sum mbf_regs mbf_dbuf mbf_rot    \
+                         mbf_cond mbf_delay mbf_apod mbf_bfilt
 
 PNR_FULL_CHANNELS      = 64
 PNR_CHANNELS_mbf_dbuf  = 8
