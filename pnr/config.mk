@@ -36,8 +36,16 @@ export ADDITIONAL_TYP_LIBS  = $(foreach macro,$(SRAM_MACROS),$(SRAM_HOME)/lib/$(
 # ----------------------------------------------------------------------------
 # Floorplan, macros and power grid
 # ----------------------------------------------------------------------------
-export CORE_UTILIZATION  ?= $(or $(PNR_UTILIZATION_$(PNR_UNIT)),45)
+export CORE_UTILIZATION  ?= $(if $(CORE_AREA),,$(or $(PNR_UTILIZATION_$(PNR_UNIT)),45))
 export PLACE_DENSITY     ?= 0.60
+
+# The power ring and the TopMetal stripes need a core of about 100 um, which
+# a unit of a few cells does not reach by utilization, so such a unit gets a
+# fixed die and core
+PNR_DIE_AREA_mbf_reset    = 0 0 140 140
+PNR_CORE_AREA_mbf_reset   = 20 20 120 120
+export DIE_AREA           = $(PNR_DIE_AREA_$(PNR_UNIT))
+export CORE_AREA          = $(PNR_CORE_AREA_$(PNR_UNIT))
 
 # A unit alone has the buses of its neighbors on its ports, so pins go on two
 # layers each way, and a unit with far more pins than its area gives room for
@@ -58,6 +66,7 @@ export PDN_TCL            = $(PNR_HOME)/pnr/pdn.tcl
 # a margin of 0.2 ns left one lane 0.061 ns short of hold after routing
 PNR_HOLD_MARGIN_mbf_cond  = 0.3
 export HOLD_SLACK_MARGIN  = $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),0.2)
+
 export TNS_END_PERCENT    = 100
 
 export PRE_FLOORPLAN_TCL  = $(PNR_HOME)/pnr/reset_untimed.tcl
