@@ -69,8 +69,17 @@ export HOLD_SLACK_MARGIN  = $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),0.2)
 
 export TNS_END_PERCENT    = 100
 
+# Each register of mbf_tap_delay feeds the next with no logic or one gate
+# between, and the clock margin of 0.3 ns applies to hold as well, so nearly
+# all of its 3,384 registers need one or two hold cells. The clock tree step
+# repairs hold once and adds at most a fifth of the cells, so hold_repair.tcl
+# repeats that repair up to the number of passes given here.
+PNR_HOLD_PASSES_mbf_tap_delay = 8
+export PNR_HOLD_PASSES    = $(PNR_HOLD_PASSES_$(PNR_UNIT))
+
 export PRE_FLOORPLAN_TCL  = $(PNR_HOME)/pnr/reset_untimed.tcl
 export POST_FLOORPLAN_TCL = $(PNR_HOME)/pnr/reset_timed.tcl
+export POST_CTS_TCL       = $(if $(PNR_HOLD_PASSES),$(PNR_HOME)/pnr/hold_repair.tcl)
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)/pnr/signoff.tcl
 
 export USE_FILL           = 1
