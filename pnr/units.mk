@@ -4,6 +4,9 @@
 
 # Small units first. The per-lane units are laid out at a reduced channel
 # count that keeps each lane whole; the others at the full 64 channels.
+# mbf_reset keeps its defaults of one unit copy and one port copy, because
+# mbf_top sets both counts from its own options and every copy is the same
+# register from i_rst_n to its own output.
 PNR_UNITS              = mbf_reset mbf_tap_delay mbf_rot_lane mbf_seq mbf_lctx   \
                          mbf_comp mbf_dma mbf_sum mbf_regs mbf_dbuf mbf_rot    \
                          mbf_cond mbf_delay mbf_apod mbf_bfilt
