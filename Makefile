@@ -279,7 +279,7 @@ CROSSINGS          = word   u_regs.u_ram.o_seq_lt_rdata*                   u_seq
                      event  u_delay.o_setup_event*                         u_lctx.*                 \
                      active {u_apod.*current_r* u_apod.*next_r* u_apod.*shadow0_r* u_apod.*shadow1_r*} u_dbuf.* \
                      ready  {u_dbuf.token_r* u_dbuf.match_r* u_dbuf.g_channel*.u_chan.ready_r*} {u_apod.* u_delay.* u_rot.*} \
-                     apod_ready u_apod.ready_r*                            {u_dbuf.* u_delay.* u_rot.*}
+                     apod_ready u_apod.u_out.ready_r*                          {u_dbuf.* u_delay.* u_rot.*}
 
 synth-crossings:
 	@$(call SYNTH_CROSSINGS,$(CROSSINGS_NETLIST),$(CROSSINGS_DIR),$(CROSSINGS))
