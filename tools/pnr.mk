@@ -68,7 +68,8 @@ PNR_FLOW          = rm -rf $(PNR_DIR)/$(1)/logs $(PNR_DIR)/$(1)/objects         
 # goes to equiv/exit_code; only 0 is a pass, 2 is a check that ended without
 # an answer. With kept modules equiv_kept.sh proves each kept module from its
 # definition in the routed netlist, and the top with them as boxes, in one job
-# folder each; exit_code then holds the first code that is not 0.
+# folder each, with the cores of the layout; exit_code then holds the first
+# code that is not 0.
 PNR_EQUIV_DIR     = $(abspath $(PNR_DIR)/$(1)/equiv)
 PNR_EQUIV         = $(if $(3),$(PNR_EQUIV_KEPT),$(PNR_EQUIV_FLAT))
 PNR_EQUIV_KEPT    = rm -rf $(PNR_EQUIV_DIR) && mkdir -p $(PNR_EQUIV_DIR) &&                \
@@ -77,7 +78,7 @@ PNR_EQUIV_KEPT    = rm -rf $(PNR_EQUIV_DIR) && mkdir -p $(PNR_EQUIV_DIR) &&     
                       --synth $(PNR_DIR)/$(1)/synth                                        \
                       --work $(PNR_EQUIV_DIR) --list $(SYNTH_LIST)                         \
                       $(foreach lib,$(PNR_EQUIV_LIBS),--lib $(lib))                        \
-                      --wall $(PNR_EQUIV_WALL_S)
+                      --wall $(PNR_EQUIV_WALL_S) --threads $(PNR_CORES)
 PNR_EQUIV_FLAT    = rm -rf $(PNR_EQUIV_DIR) && mkdir -p $(PNR_EQUIV_DIR)/in &&             \
                     cp $(PNR_DIR)/$(1)/results/ihp-sg13g2/$(1)/base/6_final.v              \
                       $(PNR_EQUIV_DIR)/in/net.v &&                                         \
