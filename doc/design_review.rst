@@ -669,3 +669,35 @@ tests that now cover it.
        checked, because the block is not laid out whole (``README.rst``
        section 6).
      - ``make pnr`` (``pnr/README.rst`` section 6)
+   * - B-40
+     - The reset paths of a unit laid out alone. The flow sources its hooks
+       inside a procedure, so the reset sources that the floorplan's first
+       hook kept were gone when the second hook was to take the false path
+       back. The false path from ``i_rst_n`` stayed through sign-off in
+       every layout, and in the layout of ``mbf_bfilt`` the reset paths
+       missed hold by 0.519 ns at the slow corner.
+     - Serious
+     - The sources are kept in a global variable, and the second hook stops
+       the step without them. The sign-off counts every timing exception,
+       port without a minimum or maximum delay, unclocked register and
+       unconstrained endpoint, and fails the unit on any.
+     - ``make pnr`` (``pnr/README.rst`` section 6)
+   * - B-41
+     - ``make pnr`` over every unit, where the make of one unit stops before
+       it can note its miss, and a path whose slack the timer prints as
+       -0.000 ns. The first passed because the errors of the inner make are
+       ignored so that every unit runs, and the second because the summary
+       compared the printed figure with 0.
+     - Medium
+     - Every unit needs a summary of the run that reads pass, and a path
+       that the timer marks as violated fails the unit.
+     - ``make pnr`` (``pnr/README.rst`` section 6)
+   * - B-42
+     - ``make pnr`` on an idle host of 8 cores. The flat check of the routed
+       ``mbf_bfilt`` (459,521 cells) ended without an answer at its budget
+       of 3,600 s, with 7 compare points of the FIR's first adder stage
+       undecided, so the unit and the target failed.
+     - Serious
+     - ``mbf_bfilt`` keeps ``mbf_fir`` as a module through layout, and the
+       routed netlist is proved in parts with the cores of the layout.
+     - ``make pnr`` (``pnr/README.rst`` section 6)
